@@ -1,0 +1,45 @@
+// Synchronous FIFO checker
+
+module kg_sync_fifo_chk #(
+    parameter  int WIDTH   = 32,
+    parameter  int DEPTH   = 4,
+    localparam int LEVEL_W = $clog2(DEPTH + 1)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               push_valid,
+    input logic               push_ready,
+    input logic               pop_valid,
+    input logic               pop_ready,
+    input logic [  WIDTH-1:0] pop_data,
+    input logic [LEVEL_W-1:0] level
+);
+
+  // Bound level
+  a_level_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) level <= LEVEL_W'(DEPTH));
+
+  // Track push and pop
+  a_level_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> level == $past(
+      level
+  ) + LEVEL_W'($past(
+      push_valid && push_ready
+  )) - LEVEL_W'($past(
+      pop_valid && pop_ready
+  )));
+
+  // Hold head until popped
+  a_head_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_valid && !pop_ready |=> pop_valid && $stable(
+      pop_data
+  ));
+
+  // Refuse push when full
+  a_full_refuses :
+  assert property (@(posedge clk) disable iff (!rst_n) level == LEVEL_W'(DEPTH) |-> !push_ready);
+
+endmodule
