@@ -68,7 +68,7 @@ module kg_ram_1p #(
     localparam int PADDED_W = COLS * MACRO_WIDTH;
 
     logic [PADDED_W-1:0] wdata_padded;
-    logic [ROWS-1:0][PADDED_W-1:0] row_rdata;
+    logic [(1<<ROW_W)-1:0][PADDED_W-1:0] row_rdata;
     logic [ROW_W-1:0] row_sel;
     logic [ROW_W-1:0] read_row;
     logic [MACRO_ADDR_W-1:0] macro_addr;
@@ -151,6 +151,10 @@ module kg_ram_1p #(
           end
         endcase
       end
+    end
+
+    for (genvar row = ROWS; row < (1 << ROW_W); row++) begin : g_no_row
+      assign row_rdata[row] = '0;
     end
 
     assign rdata = row_rdata[read_row][WIDTH-1:0];

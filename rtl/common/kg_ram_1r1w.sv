@@ -40,7 +40,7 @@ module kg_ram_1r1w #(
     localparam int PADDED_W = COLS * MACRO_WIDTH;
 
     logic [PADDED_W-1:0] wdata_padded;
-    logic [ROWS-1:0][PADDED_W-1:0] row_rdata;
+    logic [(1<<ROW_W)-1:0][PADDED_W-1:0] row_rdata;
     logic [ROW_W-1:0] read_sel;
     logic [ROW_W-1:0] write_sel;
     logic [ROW_W-1:0] read_row;
@@ -96,6 +96,10 @@ module kg_ram_1r1w #(
           );
         end
       end
+    end
+
+    for (genvar row = ROWS; row < (1 << ROW_W); row++) begin : g_no_row
+      assign row_rdata[row] = '0;
     end
 
     assign rdata = row_rdata[read_row][WIDTH-1:0];

@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# Run every mutant of the listed units against its test
+set -u
+
+table=dv/mutants/mutants.tsv
+units=" $* "
+out=build/mutants
+mkdir -p "$out"
+killed=0
+survived=0
+rm -f "$out"/*.verdict
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test_name=$6
+  local copy=$out/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  git ls-files -z | xargs -0 cp --parents -t "$copy"
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
+  if [ "$current" != "$old" ]; then
+    echo "$id gone" > "$out/$id.verdict"
+    return
+  fi
+  MUTANT_OLD=$old MUTANT_NEW=$new /usr/bin/python3 - "$copy/$file" "$line" <<'PY'
+import os, sys
+path, line = sys.argv[1], int(sys.argv[2])
+lines = open(path).read().split("\n")
+old, new = os.environ["MUTANT_OLD"], os.environ["MUTANT_NEW"]
+lines[line - 1] = lines[line - 1].replace(old, new)
+open(path, "w").write("\n".join(lines))
+PY
+  (cd "$copy" && make --no-print-directory "test-$test_name" 'SIMULATORS=$(PRIMARY_SIMULATOR)' > mutant.log 2>&1)
+  # Only a check or the cycle watchdog counts as a kill, never a build error
+  if grep -Eq "^(ERROR|FATAL): " "$copy"/build/make/runs/*/log 2>/dev/null; then
+    echo "$id killed" > "$out/$id.verdict"
+  else
+    echo "$id survived" > "$out/$id.verdict"
+  fi
+}
+
+while IFS=$'\t' read -r id unit file line kind operator old new test_name; do
+  [ "$id" = "id" ] && continue
+  case "$units" in *" $unit "*) ;; *) continue ;; esac
+  echo "mutant $id ($unit, $kind, $operator) against $test_name"
+  run_one "$id" "$file" "$line" "$old" "$new" "$test_name" &
+  while [ "$(jobs -rp | wc -l)" -ge "$(nproc)" ]; do wait -n; done
+done < "$table"
+wait
+
+for verdict in "$out"/*.verdict; do
+  [ -e "$verdict" ] || continue
+  cat "$verdict"
+  case $(cut -d' ' -f2 "$verdict") in
+    killed) killed=$((killed + 1)) ;;
+    survived) survived=$((survived + 1)) ;;
+  esac
+done
+echo "mutants: $killed passed, $survived failed"
+test "$survived" -eq 0

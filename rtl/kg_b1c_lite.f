@@ -1,0 +1,4 @@
+rtl/build/lite/kg_build_pkg.sv
+-f rtl/kg_base.f
+-f rtl/kg_units.f
+rtl/top/kg_b1c_lite.sv

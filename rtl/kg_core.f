@@ -1,0 +1,2 @@
+-f rtl/kg_units.f
+-f rtl/kg_chk.f
