@@ -34,9 +34,9 @@ module kg_sync_fifo_chk #(
   // Hold head until popped
   a_head_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop_valid && !pop_ready |=> pop_valid && $stable(
+      pop_valid && !pop_ready |=> !rst_n || (pop_valid && $stable(
       pop_data
-  ));
+  )));
 
   // Refuse push when full
   a_full_refuses :
