@@ -1,0 +1,36 @@
+// DMA ring checker
+
+module kg_dma_ring_chk #(
+    parameter int DEPTH   = 8,
+    parameter int LEVEL_W = 4
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               running,
+    input logic               push,
+    input logic               pop,
+    input logic               head_take,
+    input logic               head_ready,
+    input logic [LEVEL_W-1:0] level,
+    input logic [       15:0] drop_count
+);
+
+  // Keep the FIFO in bounds
+  a_level_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) level <= LEVEL_W'(DEPTH));
+
+  a_no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) level == LEVEL_W'(DEPTH) |-> !push);
+
+  a_no_pop_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) level == '0 |-> !pop);
+
+  // Take only a ready head
+  a_take_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) head_take |-> head_ready);
+
+  // Count drops upward while running
+  a_drops_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) running && $past(running) |-> drop_count >= $past(drop_count));
+
+endmodule

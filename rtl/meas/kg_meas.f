@@ -1,0 +1,1 @@
+rtl/meas/kg_meas_latch.sv

@@ -1,0 +1,269 @@
+// Measurement epoch latch
+
+module kg_meas_latch
+  import kg_pkg::*;
+  import kg_csr_pkg::*;
+(
+    input  logic               clk,
+    input  logic               rst_n,
+           kg_slot_if.sink     slot,
+           kg_capture_if.latch capture,
+           kg_stream_if.source records,
+    input  meas_cfg_t          cfg,
+    output meas_status_t       status,
+    output logic               epoch_event
+);
+
+  localparam int CAPTURE_READ_LATENCY = 2;
+  localparam int FIRST_LEAD = 16;
+  localparam int ARM_LEAD = 3;
+  localparam int OUT_DEPTH = CAPTURE_READ_LATENCY + 2;
+  localparam int OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
+  localparam int PERIOD_W = 32;
+  localparam int STEP_W = $clog2(SAMPLE_N_W + 1);
+  localparam int READS = NUM_CHANNELS;
+
+  typedef enum logic [2:0] {
+    SCHED_OFF,
+    SCHED_CHECK,
+    SCHED_ALIGN,
+    SCHED_FINISH,
+    SCHED_RUN
+  } sched_state_e;
+
+  typedef enum logic [1:0] {
+    CAP_IDLE,
+    CAP_ARMED,
+    CAP_READ
+  } cap_state_e;
+
+  sched_state_e sched_state;
+  cap_state_e cap_state;
+
+  sample_n_t now_sample;
+  sample_n_t arm_limit;
+  sample_n_t next_epoch;
+  sample_n_t reference_sample;
+  sample_n_t armed_epoch;
+  logic [PERIOD_W-1:0] period;
+
+  sample_n_t dividend;
+  logic [PERIOD_W-1:0] remainder;
+  logic [PERIOD_W:0] remainder_shifted;
+  logic [PERIOD_W:0] remainder_trial;
+  logic [STEP_W-1:0] steps_left;
+
+  logic epoch_late;
+  logic arm_now;
+  logic miss_now;
+
+  logic [CHANNEL_W-1:0] read_count;
+  logic [CHANNEL_W-1:0] answer_count;
+  lane_t read_lane;
+  slot_t read_slot;
+  logic read_issue;
+  logic [OUT_LEVEL_W-1:0] outstanding;
+  logic [OUT_LEVEL_W-1:0] out_level;
+  logic out_push;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Reads are issued only with room for every answer, so a push is never refused
+  logic out_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  entry_t out_entry;
+  meas_record_t record;
+
+  // Track sample time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now_sample <= '0;
+      arm_limit  <= SAMPLE_N_W'(ARM_LEAD);
+    end else if (slot.slot_start) begin
+      now_sample <= slot.sample_n;
+      arm_limit  <= slot.sample_n + SAMPLE_N_W'(ARM_LEAD);
+    end
+  end
+
+  // Decide per scheduled epoch
+  assign epoch_late = (next_epoch < arm_limit);
+  assign arm_now = (sched_state == SCHED_RUN) && cfg.enable && (cap_state == CAP_IDLE) && !epoch_late;
+  assign miss_now = (sched_state == SCHED_RUN) && cfg.enable && epoch_late;
+
+  // Step the alignment remainder
+  assign remainder_shifted = {remainder, dividend[SAMPLE_N_W-1]};
+  assign remainder_trial = remainder_shifted - {1'b0, period};
+
+  // Schedule epochs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sched_state <= SCHED_OFF;
+      next_epoch <= '0;
+      reference_sample <= '0;
+      period <= '0;
+      dividend <= '0;
+      remainder <= '0;
+      steps_left <= '0;
+    end else begin
+      unique case (sched_state)
+        SCHED_OFF: begin
+          if (cfg.enable && cfg.period != '0) begin
+            reference_sample <= now_sample + SAMPLE_N_W'(FIRST_LEAD);
+            next_epoch <= cfg.start_sample;
+            period <= cfg.period;
+            sched_state <= SCHED_CHECK;
+          end
+        end
+        SCHED_CHECK: begin
+          if (next_epoch >= reference_sample) begin
+            sched_state <= SCHED_RUN;
+          end else begin
+            dividend <= reference_sample - next_epoch;
+            remainder <= '0;
+            steps_left <= STEP_W'(SAMPLE_N_W);
+            sched_state <= SCHED_ALIGN;
+          end
+        end
+        SCHED_ALIGN: begin
+          if (steps_left != '0) begin
+            dividend   <= dividend << 1;
+            remainder  <= remainder_trial[PERIOD_W] ? remainder_shifted[PERIOD_W-1:0] : remainder_trial[PERIOD_W-1:0];
+            steps_left <= steps_left - 1'b1;
+          end else begin
+            remainder   <= (remainder == '0) ? '0 : period - remainder;
+            sched_state <= SCHED_FINISH;
+          end
+        end
+        SCHED_FINISH: begin
+          next_epoch  <= reference_sample + SAMPLE_N_W'(remainder);
+          sched_state <= SCHED_RUN;
+        end
+        SCHED_RUN: begin
+          if (arm_now || miss_now) next_epoch <= next_epoch + SAMPLE_N_W'(period);
+        end
+        default: sched_state <= SCHED_OFF;
+      endcase
+
+      // Drop the schedule when disabled
+      if (!cfg.enable) sched_state <= SCHED_OFF;
+    end
+  end
+
+  // Issue reads while the output buffer has room
+  assign read_issue = (cap_state == CAP_READ) && (read_count != CHANNEL_W'(READS)) &&
+      (32'(outstanding) + 32'(out_level) < OUT_DEPTH);
+
+  // Arm, wait for the copy, read back
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cap_state <= CAP_IDLE;
+      armed_epoch <= '0;
+      read_count <= '0;
+      answer_count <= '0;
+      read_lane <= '0;
+      read_slot <= '0;
+      outstanding <= '0;
+      capture.req <= 1'b0;
+      epoch_event <= 1'b0;
+      status <= '0;
+    end else begin
+      capture.req <= read_issue;
+      epoch_event <= 1'b0;
+
+      if (miss_now && status.missed_count != '1) status.missed_count <= status.missed_count + 1'b1;
+
+      unique case (cap_state)
+        CAP_IDLE: begin
+          if (arm_now) begin
+            armed_epoch <= next_epoch;
+            cap_state   <= CAP_ARMED;
+          end
+        end
+        CAP_ARMED: begin
+          if (capture.done) begin
+            epoch_event <= 1'b1;
+            status.epoch_count <= status.epoch_count + 1'b1;
+            status.last_epoch <= armed_epoch;
+            read_count <= '0;
+            answer_count <= '0;
+            read_lane <= '0;
+            read_slot <= '0;
+            cap_state <= CAP_READ;
+          end
+        end
+        CAP_READ: begin
+          if (read_issue) begin
+            read_count <= read_count + 1'b1;
+            read_slot  <= read_slot + 1'b1;
+            if (read_slot == slot_t'(kg_build_pkg::CHANNELS_PER_LANE - 1)) read_lane <= read_lane + 1'b1;
+          end
+          if (read_count == CHANNEL_W'(READS) && outstanding == '0) cap_state <= CAP_IDLE;
+        end
+        default: cap_state <= CAP_IDLE;
+      endcase
+
+      if (capture.rvalid) answer_count <= answer_count + 1'b1;
+      outstanding <= outstanding + OUT_LEVEL_W'(read_issue) - OUT_LEVEL_W'(capture.rvalid);
+    end
+  end
+
+  // Hold the read address with its request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      capture.lane <= '0;
+      capture.slot <= '0;
+    end else if (read_issue) begin
+      capture.lane <= read_lane;
+      capture.slot <= read_slot;
+    end
+  end
+
+  assign capture.arm = (cap_state == CAP_ARMED);
+  assign capture.epoch_sample = armed_epoch;
+
+  // Format the record
+  always_comb begin
+    record = '0;
+    record.entry_type = ENTRY_TYPE_MEAS;
+    record.channel = 8'(answer_count);
+    record.gen = capture.state.gen;
+    record.flags[FLAG_POLARITY] = capture.state.status.polarity;
+    record.flags[FLAG_PLL_LOCK] = capture.state.status.pll_lock;
+    record.flags[FLAG_FLL_LOCK] = capture.state.status.fll_lock;
+    record.flags[FLAG_CODE_LOCK] = capture.state.status.code_lock;
+    record.flags[FLAG_SEC_SYNC] = capture.state.status.sec_sync;
+    record.seq_num = '0;
+    record.sample_lo = armed_epoch[31:0];
+    record.sample_hi = armed_epoch[SAMPLE_N_W-1:32];
+    record.ms_idx = capture.state.nco.ms_idx;
+    record.track_state = 4'(capture.state.status.state);
+    record.antenna = capture.state.antenna;
+    record.chip_idx = capture.state.nco.chip_idx;
+    record.sec_idx = capture.state.nco.sec_idx;
+    record.code_frac = capture.state.nco.code_frac;
+    record.carr_phase = capture.state.nco.carr_phase;
+    record.carr_cycles = capture.state.nco.carr_cycles;
+    record.carr_rate = capture.state.nco.carr_rate;
+    record.code_rate = capture.state.nco.code_rate;
+    record.subc_ofs = capture.state.nco.subc_ofs;
+    record.cn0 = capture.state.status.cn0;
+  end
+
+  assign out_push  = capture.rvalid && capture.state.active;
+  assign out_entry = entry_t'(record);
+
+  // Buffer records toward the DMA
+  kg_sync_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(out_push),
+      .push_ready(out_push_ready),
+      .push_data (out_entry),
+      .pop_valid (records.valid),
+      .pop_ready (records.ready),
+      .pop_data  (records.data),
+      .level     (out_level)
+  );
+
+endmodule
