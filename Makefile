@@ -4,7 +4,7 @@ include tools/kg_tools.mk
 
 BUILDS := survey lite
 SIMULATORS := $(PRIMARY_SIMULATOR) verilator
-OUT := build/make
+OUT ?= build/make
 TESTS :=
 
 include $(sort $(wildcard dv/unit/*/tests.mk))
@@ -17,7 +17,7 @@ LONG_TESTS := $(foreach t,$(TESTS),$(if $($(t)_LONG),$(t)))
 CI_RUNS := $(foreach t,$(CI_TESTS),$(call run_names,$(t)))
 LONG_RUNS := $(foreach t,$(LONG_TESTS),$(call run_names,$(t)))
 
-.PHONY: all ci lint test test-long elab clean list-tests
+.PHONY: all ci lint test test-long elab mutants clean list-tests
 PYTHON ?= /usr/bin/python3
 export PYTHON
 
@@ -28,6 +28,7 @@ ci:
 	@$(MAKE) --no-print-directory lint
 	@$(MAKE) --no-print-directory test
 	@$(MAKE) --no-print-directory elab
+	@$(MAKE) --no-print-directory mutants
 
 list-tests:
 	@$(foreach t,$(TESTS),echo "$(t) builds=$($(t)_BUILDS) seeds=$($(t)_SEEDS)$(if $($(t)_LONG), long)$(if $($(t)_KNOWN), known-issue);")
@@ -87,6 +88,11 @@ lint:
 	  slang -q -f rtl/kg_b1c_$$b.f -f rtl/kg_macros.f --top kg_b1c_$$b || exit 1; \
 	done
 	@echo "lint: passed"
+
+# Planted faults of the units whose own tests pass
+MUTANT_UNITS := meas dma
+mutants:
+	@bash dv/mutants/run.sh $(MUTANT_UNITS)
 
 # Structural checks by synthesis
 elab:

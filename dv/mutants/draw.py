@@ -21,7 +21,7 @@ OPERATORS = [
     ("and-to-or", r"&&", "||"),
     ("or-to-and", r"\|\|", "&&"),
     ("ge-to-gt", r">=", ">"),
-    ("le-to-lt", r"<=(?=[^=]*;)(?![^(]*\)\s*begin)", "<"),
+    ("le-to-lt", r"<=", "<"),
     ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
     ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
     ("minus-to-plus", r"(?<![-])-(?![-:>])", "+"),
@@ -47,9 +47,25 @@ def candidate_lines(path):
     return picks
 
 
+def inside_parentheses(text, position):
+    before = text[:position]
+    return before.count("(") > before.count(")")
+
+
+def inside_brackets(text, position):
+    before = text[:position]
+    return before.count("[") > before.count("]")
+
+
 def mutate(text):
     for name, pattern, replacement in OPERATORS:
         match = re.search(pattern, text)
+        # A relational operator must sit inside parentheses, never be a nonblocking assignment
+        while match and name in ("le-to-lt", "lt-to-le", "ge-to-gt") and not inside_parentheses(text, match.start()):
+            match = re.search(pattern, text[match.end():]) and re.compile(pattern).search(text, match.end())
+        # Widths and part selects stay as they are, so a mutant still builds
+        while match and name in ("plus-to-minus", "minus-to-plus", "int-plus-one") and inside_brackets(text, match.start()):
+            match = re.compile(pattern).search(text, match.end())
         if not match:
             continue
         if replacement is None:
