@@ -1,0 +1,24 @@
+// Asynchronous FIFO checker bind
+
+bind kg_async_fifo kg_async_fifo_chk #(
+    .DEPTH(DEPTH)
+) u_async_fifo_chk (
+    .wr_clk             (wr_clk),
+    .wr_rst_n           (wr_rst_n),
+    .wr_busy            (wr_busy),
+    .wr_full            (wr_full),
+    .wr_request         (wr_request),
+    .wr_peer_acknowledge(wr_peer_acknowledge),
+    .wr_pointer         (wr_pointer),
+    .wr_gray            (wr_gray),
+    .rd_clk             (rd_clk),
+    .rd_rst_n           (rd_rst_n),
+    .rd_busy            (rd_busy),
+    .rd_flush           (rd_flush),
+    .rd_request         (rd_request),
+    .rd_peer_acknowledge(rd_peer_acknowledge),
+    .rd_pop             (rd_pop),
+    .rd_level           (rd_level),
+    .rd_pointer         (rd_pointer),
+    .rd_gray            (rd_gray)
+);

@@ -1,0 +1,64 @@
+// Asynchronous FIFO checker
+
+module kg_async_fifo_chk #(
+    parameter  int DEPTH   = 8,
+    localparam int LEVEL_W = $clog2(DEPTH) + 1
+) (
+    input logic               wr_clk,
+    input logic               wr_rst_n,
+    input logic               wr_busy,
+    input logic               wr_full,
+    input logic               wr_request,
+    input logic               wr_peer_acknowledge,
+    input logic [LEVEL_W-1:0] wr_pointer,
+    input logic [LEVEL_W-1:0] wr_gray,
+    input logic               rd_clk,
+    input logic               rd_rst_n,
+    input logic               rd_busy,
+    input logic               rd_flush,
+    input logic               rd_request,
+    input logic               rd_peer_acknowledge,
+    input logic               rd_pop,
+    input logic [LEVEL_W-1:0] rd_level,
+    input logic [LEVEL_W-1:0] rd_pointer,
+    input logic [LEVEL_W-1:0] rd_gray
+);
+
+  // Keep each Gray pointer in step with its count
+  a_wr_gray :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_gray == (wr_pointer ^ (wr_pointer >> 1)));
+
+  a_rd_gray :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_gray == (rd_pointer ^ (rd_pointer >> 1)));
+
+  // Hold pointers at zero through a flush
+  a_wr_flush_zero :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_busy |=> wr_pointer == '0);
+
+  a_rd_flush_zero :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_busy |=> rd_pointer == '0);
+
+  // Hold a request until it is acknowledged
+  a_wr_request_held :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_request && !wr_peer_acknowledge |=> wr_request);
+
+  a_rd_request_held :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_request && !rd_peer_acknowledge |=> rd_request);
+
+  a_rd_flush_request :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_flush |=> rd_request);
+
+  // Never write a full FIFO or pop an empty one
+  a_no_write_full :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_full && !wr_busy |=> $stable(wr_pointer));
+
+  a_no_pop_empty :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_pop |-> rd_level != '0);
+
+  a_level_bound :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_level <= LEVEL_W'(DEPTH));
+
+  c_flush_done :
+  cover property (@(posedge rd_clk) disable iff (!rd_rst_n) $fell(rd_busy));
+
+endmodule

@@ -1,0 +1,15 @@
+// Sample front end checker bind
+
+bind kg_slot_timer kg_frontend_chk #(
+    .LEVEL_W(LEVEL_W)
+) u_frontend_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .take          (take),
+    .take_present  (take_present),
+    .fifo_busy     (fifo_busy),
+    .fifo_flush    (fifo_flush),
+    .fifo_level    (fifo_level),
+    .paired        (paired),
+    .underrun_event(underrun_event)
+);

@@ -1,0 +1,4 @@
+rtl/chk/kg_async_fifo_chk.sv
+rtl/chk/kg_async_fifo_bind.sv
+rtl/chk/kg_frontend_chk.sv
+rtl/chk/kg_frontend_bind.sv

@@ -1,0 +1,160 @@
+// Asynchronous FIFO with flush handshake
+
+module kg_async_fifo #(
+    parameter  int WIDTH   = 8,
+    parameter  int DEPTH   = 8,
+    localparam int ADDR_W  = $clog2(DEPTH),
+    localparam int LEVEL_W = ADDR_W + 1
+) (
+    input  logic               wr_clk,
+    input  logic               wr_rst_n,
+    input  logic               wr_valid,
+    input  logic [  WIDTH-1:0] wr_data,
+    input  logic               rd_clk,
+    input  logic               rd_rst_n,
+    input  logic               rd_flush,
+    input  logic               rd_pop,
+    output logic [  WIDTH-1:0] rd_data,
+    output logic [LEVEL_W-1:0] rd_level,
+    output logic               rd_busy,
+    output logic               rd_peer_flush,
+    output logic               rd_overflow
+);
+
+  typedef logic [LEVEL_W-1:0] pointer_t;
+
+  function automatic pointer_t to_gray(input pointer_t value);
+    return value ^ (value >> 1);
+  endfunction
+
+  function automatic pointer_t to_binary(input pointer_t gray);
+    pointer_t value;
+    value[LEVEL_W-1] = gray[LEVEL_W-1];
+    for (int bit_index = LEVEL_W - 2; bit_index >= 0; bit_index--) begin
+      value[bit_index] = value[bit_index+1] ^ gray[bit_index];
+    end
+    return value;
+  endfunction
+
+  logic     [WIDTH-1:0] storage             [DEPTH];
+
+  // Write side state
+  logic                 wr_busy;
+  pointer_t             wr_pointer;
+  pointer_t             wr_gray;
+  pointer_t             wr_rd_gray;
+  logic                 wr_request;
+  logic                 wr_acknowledge;
+  logic                 wr_peer_request;
+  logic                 wr_peer_acknowledge;
+  logic                 wr_full;
+  logic                 wr_overflow_toggle;
+
+  // Read side state
+  pointer_t             rd_pointer;
+  pointer_t             rd_gray;
+  pointer_t             rd_wr_gray;
+  pointer_t             rd_wr_pointer;
+  logic                 rd_request;
+  logic                 rd_acknowledge;
+  logic                 rd_peer_request;
+  logic                 rd_peer_acknowledge;
+  logic                 rd_empty;
+  logic                 rd_toggle_sync;
+  logic     [      1:0] rd_toggle_delay;
+
+  // Cross pointers and handshake
+  kg_sync_2ff #(
+      .WIDTH      (LEVEL_W + 2),
+      .RESET_VALUE('0)
+  ) u_sync_to_write (
+      .clk  (wr_clk),
+      .rst_n(wr_rst_n),
+      .d    ({rd_gray, rd_request, rd_acknowledge}),
+      .q    ({wr_rd_gray, wr_peer_request, wr_peer_acknowledge})
+  );
+
+  kg_sync_2ff #(
+      .WIDTH      (LEVEL_W + 3),
+      .RESET_VALUE('0)
+  ) u_sync_to_read (
+      .clk  (rd_clk),
+      .rst_n(rd_rst_n),
+      .d    ({wr_gray, wr_request, wr_acknowledge, wr_overflow_toggle}),
+      .q    ({rd_wr_gray, rd_peer_request, rd_peer_acknowledge, rd_toggle_sync})
+  );
+
+  // Write side
+  assign wr_busy = wr_request | wr_acknowledge | wr_peer_request | wr_peer_acknowledge;
+  assign wr_full = wr_gray == {~wr_rd_gray[LEVEL_W-1-:2], wr_rd_gray[LEVEL_W-3:0]};
+
+  always_ff @(posedge wr_clk) begin
+    if (!wr_rst_n) begin
+      wr_request         <= 1'b1;
+      wr_acknowledge     <= 1'b0;
+      wr_pointer         <= '0;
+      wr_gray            <= '0;
+      wr_overflow_toggle <= 1'b0;
+    end else begin
+      if (wr_request && wr_peer_acknowledge) wr_request <= 1'b0;
+      wr_acknowledge <= wr_peer_request;
+
+      if (wr_busy) begin
+        wr_pointer <= '0;
+        wr_gray    <= '0;
+      end else if (wr_valid && !wr_full) begin
+        wr_pointer <= wr_pointer + 1'b1;
+        wr_gray    <= to_gray(wr_pointer + 1'b1);
+      end
+
+      if (!wr_busy && wr_valid && wr_full) wr_overflow_toggle <= ~wr_overflow_toggle;
+    end
+  end
+
+  always_ff @(posedge wr_clk) begin
+    if (!wr_busy && wr_valid && !wr_full) storage[wr_pointer[ADDR_W-1:0]] <= wr_data;
+  end
+
+  // Read side
+  assign rd_busy       = rd_request | rd_acknowledge | rd_peer_request | rd_peer_acknowledge;
+  assign rd_wr_pointer = to_binary(rd_wr_gray);
+  assign rd_empty      = rd_busy || (rd_wr_gray == rd_gray);
+  assign rd_level      = rd_busy ? '0 : rd_wr_pointer - rd_pointer;
+  assign rd_data       = storage[rd_pointer[ADDR_W-1:0]];
+  assign rd_peer_flush = rd_peer_request;
+
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst_n) begin
+      rd_request     <= 1'b1;
+      rd_acknowledge <= 1'b0;
+      rd_pointer     <= '0;
+      rd_gray        <= '0;
+    end else begin
+      if (rd_flush) rd_request <= 1'b1;
+      else if (rd_request && rd_peer_acknowledge) rd_request <= 1'b0;
+      rd_acknowledge <= rd_peer_request;
+
+      if (rd_busy) begin
+        rd_pointer <= '0;
+        rd_gray    <= '0;
+      end else if (rd_pop && !rd_empty) begin
+        rd_pointer <= rd_pointer + 1'b1;
+        rd_gray    <= to_gray(rd_pointer + 1'b1);
+      end
+    end
+  end
+
+  // Count overflows on the read side
+  // The toggle is looked at two cycles late, so the flush that a write reset raises
+  // is already seen and masks the toggle's return to zero.
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst_n) begin
+      rd_toggle_delay <= '0;
+      rd_overflow     <= 1'b0;
+    end else begin
+      rd_toggle_delay <= {rd_toggle_delay[0], rd_toggle_sync};
+      rd_overflow     <= !rd_busy && (rd_toggle_delay[0] != rd_toggle_delay[1]);
+    end
+  end
+
+endmodule

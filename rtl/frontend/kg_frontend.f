@@ -1,0 +1,8 @@
+rtl/common/kg_async_fifo.sv
+rtl/frontend/kg_fe_decim_taps.sv
+rtl/frontend/kg_fe_dc_remove.sv
+rtl/frontend/kg_fe_agc.sv
+rtl/frontend/kg_fe_decimator.sv
+rtl/frontend/kg_frontend.sv
+rtl/frontend/kg_slot_timer.sv
+rtl/frontend/kg_sample_front.sv
