@@ -90,7 +90,7 @@ lint:
 	@echo "lint: passed"
 
 # Planted faults of the units whose own tests pass
-MUTANT_UNITS := meas dma
+MUTANT_UNITS := meas dma frontend
 mutants:
 	@bash dv/mutants/run.sh $(MUTANT_UNITS)
 

@@ -41,6 +41,9 @@ def candidate_lines(path):
         if not stripped or stripped.startswith(("module", "import", "localparam", "parameter", "input", "output",
                                                 "logic", "typedef", "endmodule", "end", "begin", ".")):
             continue
+        # Reset branches are left out, since every test kills them at once
+        if re.search(r"\brst_n\b", code):
+            continue
         if mutate(code) is None:
             continue
         picks.append((number, text))
