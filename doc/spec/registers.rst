@@ -1,0 +1,349 @@
+Register file
+=============
+
+The register file is a 32-bit AXI4-Lite slave with a 16-bit byte address (64 KB). It runs on the
+core clock and is reset by the core reset. It holds the global control and status registers, the
+configuration of every unit, the status that the units report, one shadow bank per channel with a
+commit register, and the interrupt status. The C header ``sw/include/kg_b1c_regs.h`` gives every
+offset and field. It is generated together with the tables at the end of this section by
+``sw/include/kg_b1c_regs_gen.py``, so you should change the map there and run the script from the
+repository root.
+
+Header names follow three patterns. ``KG_REG_<NAME>`` is a register's byte offset, and for
+registers that repeat per antenna, lane, ring or channel it is a macro of the index
+(``KG_REG_FE_CTRL(a)``). ``KG_<REG>_<FIELD>_SHIFT`` and ``KG_<REG>_<FIELD>_MASK`` give a field's
+lowest bit and its mask in place. ``KG_CHAN_BANK(ch)`` is the base of channel ``ch``'s bank, and
+``KG_BANK_<NAME>`` is a word's offset inside a bank.
+
+Bus behaviour
+-------------
+
+The slave handles one transaction at a time in each direction, and a read and a write can be in
+progress together. Counting clock edges from the edge at which a handshake completes (edge k):
+
+* a register write is carried out in the cycle after the later of its AW and W handshakes, and
+  BVALID rises at edge k + 1;
+* a shadow-bank write reads, merges and writes the bank word, and BVALID rises at edge k + 4 at
+  the earliest;
+* a register read samples the register in the cycle after its AR handshake, and RVALID rises at
+  edge k + 1;
+* a shadow-bank read returns RVALID at edge k + 2 at the earliest.
+
+Bank accesses wait while a commit reads the bank RAM, and a bank read that arrives together with a
+bank write is served first. AWREADY, WREADY and ARREADY are low while the core reset is asserted
+and in the first cycle after it is released, and they rise at the second clock edge with the reset
+high. A transfer that is valid in the first cycle after reset is therefore accepted one cycle later
+and completes normally. The core reset is also the reset of the AXI-Lite interconnect, so no
+response is owed across it, and a response that was pending when the reset came is dropped.
+
+========================================  ========================================================
+case                                      outcome
+========================================  ========================================================
+read of a mapped register                 OKAY with the register value
+write to a read-write register            OKAY, the strobed bytes are written
+write to a read-only register             OKAY, the write is ignored
+access to an unmapped address             SLVERR, read data zero, a write has no effect
+register absent in this build (below)     OKAY, reads zero, writes are ignored
+write with partial strobes                only the strobed bytes change
+write with no strobe bit set              OKAY, nothing changes and no commit is made
+read and write accepted in one cycle      the read returns the value from before the write
+========================================  ========================================================
+
+The address bits 1:0 are ignored. Reserved bits read zero and ignore writes, in shadow banks too.
+The registers absent in a build are those of antenna 1 in a one-antenna build, the lane counters
+of lanes at and above the build's lane count, the 1PPS and time-mark registers in a build without
+timing ports, and the banks of channels at and above the build's channel count.
+
+A read of a status register returns the value on the unit's status port in the cycle after the
+address was accepted. Three 48-bit sample numbers are split over two words. Reading the low word
+(``SAMPLE_LO``, ``MEAS_LAST_LO``, ``TMARK_SAMPLE_LO``) latches bits 47:32 of the same sample, and
+the high word returns the latched bits, so you must read the low word first to get a consistent
+48-bit value. The latches reset to zero. The other two-word values (the manager bitmaps, the ring
+and capture addresses, the start samples) are not latched. You should disable a unit before you
+change its two-word start sample.
+
+Shadow banks and commit
+-----------------------
+
+Each channel has a bank of sixteen words that holds every field of a channel command. The banks
+are kept in RAM and have no reset value, so you must write every word of a bank before its first
+commit. Writing ``CMD_COMMIT`` with a channel and an operation reads that channel's bank and sends
+it to the channel manager as one command, which is offered on the manager port 18 cycles after the
+commit write's BVALID. ``CMD_STATUS.BUSY`` is set from the commit write until the manager has
+accepted the command. A commit written while ``BUSY`` is set is dropped, and it sets
+``CMD_STATUS.REFUSED`` and the ``CMD_ERROR`` interrupt. The write itself answers OKAY. Bank
+accesses by AXI wait while a commit reads the bank RAM, which adds at most 18 cycles to them. A
+commit reads the bank as it is at the end of the commit write, and later bank writes do not change
+a command in flight.
+
+A commit with partial strobes takes zero for the unstrobed bytes, so a commit that does not strobe
+byte 1 sends operation NOP, which the manager ignores. A commit names channels 0 to 63. The
+manager refuses a channel at or above the build's channel count, and the register file then sends
+zeros for its bank fields.
+
+A committed command and a command raised inside the hardware for the same channel (a release after
+loss of lock) are ordered by their arrival at the channel manager, and the manager's rules for the
+channel's state and generation decide the outcome.
+
+Interrupts
+----------
+
+Each unit raises one-cycle events on its interrupt lines, with the bit numbers of ``IRQ_STATUS``.
+An event sets its status bit at the end of the cycle in which it is raised. Writing one to a status
+bit clears it at the end of the cycle in which the write is carried out. An event in that same
+cycle wins, so the bit stays set and the event is never lost, and an event in the cycle before is
+cleared by the write. The ``irq`` output is the OR over all bits of ``IRQ_STATUS`` AND
+``IRQ_ENABLE``. It is registered, so it follows a change of either by one cycle. The register file
+raises ``CMD_ERROR`` itself for a refused commit, in addition to the manager's own command errors.
+
+Register tables
+---------------
+
+Offsets are byte addresses. Reset values marked build come from the build parameters, and
+bank words have no reset value.
+
+Identity and global control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======  =============  ======  =====  =================  ==========  ===============================================================================
+offset  register       access  bits   field              reset       description
+======  =============  ======  =====  =================  ==========  ===============================================================================
+0x0000  BLOCK_MAGIC    RO      31:0   MAGIC              0x4B47B1C0  Block identifier 0x4B47B1C0
+0x0004  BLOCK_VERSION  RO      15:0   VERSION            0x0100      Block version, major in bits 15:8
+0x0008  BUILD_ID       RO      7:0    ID                 build       0 survey, 1 lite, 2 reduced survey
+                               11:8   ANTENNAS           build
+                               23:16  CHANNELS           build
+                               31:24  CYCLES_PER_SAMPLE  build
+0x000C  BUILD_CONFIG   RO      7:0    SAMPLES_PER_CHIP   build       Build options
+                               11:8   LANES              build
+                               15:12  DECIMATION         build
+                               16     FULL_QMBOC         build
+                               17     REAL_IF            build
+                               18     TIMING_PORTS       build
+0x0010  BUILD_SIZES    RO      15:0   HYPOTHESES         build       Search array size and sample rate
+                               31:16  SAMPLE_RATE_KHZ    build
+0x0014  STATUS         RO      0      CODEGEN_READY      0           Legendre stores filled
+                               1      TIME_RUNNING       0           Sample slots are running
+0x0018  SAMPLE_LO      RO      31:0   SAMPLE             0           Receiver sample counter bits 31:0. Reading it latches bits 47:32 into SAMPLE_HI
+0x001C  SAMPLE_HI      RO      15:0   SAMPLE             0           Sample counter bits 47:32 as latched by the last SAMPLE_LO read
+0x0020  IRQ_STATUS     W1C     0      SAMPLE_ERROR       0           Interrupt status, set by events, cleared by writing one
+                               1      REALIGN            0
+                               2      CODEGEN_READY      0
+                               3      LATE_UPDATE        0
+                               4      MEAS_EPOCH         0
+                               5      RING_MEAS          0
+                               6      RING_TRACK         0
+                               7      RING_RAW           0
+                               8      DMA_ERROR          0
+                               9      DROP               0
+                               10     LOSS_OF_LOCK       0
+                               11     CMD_ERROR          0
+                               12     TIME_MARK          0
+0x0024  IRQ_ENABLE     RW      0      SAMPLE_ERROR       0           Interrupt enable, same bit layout as IRQ_STATUS
+                               1      REALIGN            0
+                               2      CODEGEN_READY      0
+                               3      LATE_UPDATE        0
+                               4      MEAS_EPOCH         0
+                               5      RING_MEAS          0
+                               6      RING_TRACK         0
+                               7      RING_RAW           0
+                               8      DMA_ERROR          0
+                               9      DROP               0
+                               10     LOSS_OF_LOCK       0
+                               11     CMD_ERROR          0
+                               12     TIME_MARK          0
+0x0028  CMD_COMMIT     WO      5:0    CHANNEL            0           Channel whose bank is sent
+                               10:8   OP                 0           Command code (NOP 0, START 1, STOP 2, RELEASE 3, MOVE 4, LOOP 5)
+0x002C  CMD_STATUS     W1C     0      BUSY               0           A commit is being read out or waits for the manager (read-only)
+                               1      REFUSED            0           A commit arrived while busy and was dropped (write one to clear)
+======  =============  ======  =====  =================  ==========  ===============================================================================
+
+Front end, one block per antenna
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+There are 2 copies at 0x0100 + a x 0x40.
+The offsets below are those of copy 0.
+Antenna 1 reads zero and ignores writes in a one-antenna build.
+
+======  ==============  ======  =====  =============  =====  ===========================================================
+offset  register        access  bits   field          reset  description
+======  ==============  ======  =====  =============  =====  ===========================================================
+0x0100  FE_CTRL         RW      0      DC_ENABLE      0      Front-end enables and gain override
+                                7:4    DC_SHIFT       0
+                                8      BLANK_ENABLE   0
+                                9      AGC_ENABLE     0
+                                16     GAIN_OVERRIDE  0
+                                29:24  GAIN_VALUE     0
+0x0104  FE_BLANK        RW      5:0    THRESHOLD      0      Pulse-blanking magnitude threshold
+0x0108  FE_AGC          RW      4:0    WINDOW_LOG2    0      AGC statistics window, magnitude level and occupancy target
+                                13:8   LEVEL          0
+                                31:16  TARGET         0
+0x010C  FE_OVERFLOW     RO      15:0   COUNT          0      FIFO overflow count
+0x0110  FE_UNDERRUN     RO      15:0   COUNT          0      FIFO underrun count
+0x0114  FE_REALIGN      RO      15:0   COUNT          0      Realignment count
+0x0118  FE_BLANK_COUNT  RO      31:0   COUNT          0      Blanked samples
+0x011C  FE_AGC_HIGH     RO      31:0   COUNT          0      Samples over the AGC level in the last window
+0x0120  FE_GAIN         RO      5:0    GAIN           0      Gain output and pairing state
+                                8      PAIRED         0
+0x0124  FE_DC           RO      15:0   I              0      DC estimates
+                                31:16  Q              0
+======  ==============  ======  =====  =============  =====  ===========================================================
+
+Correlator lanes
+~~~~~~~~~~~~~~~~
+
+There are 6 copies at 0x0200 + l x 0x4.
+The offsets below are those of copy 0.
+Lanes at and above the build's lane count read zero.
+
+======  ===========  ======  =====  =====  =====  =======================================
+offset  register     access  bits   field  reset  description
+======  ===========  ======  =====  =====  =====  =======================================
+0x0200  LANE_COUNTS  RO      15:0   LATE   0      Late-update and stale-generation counts
+                             31:16  STALE  0
+======  ===========  ======  =====  =====  =====  =======================================
+
+Loop engine
+~~~~~~~~~~~
+
+======  ================  ======  =====  =======  =========  ===================================================================
+offset  register          access  bits   field    reset      description
+======  ================  ======  =====  =======  =========  ===================================================================
+0x0240  LOOP_APPLY_DELAY  RW      15:0   DELAY    240 or 96  Samples from a dump to its update (240 survey, 96 lite after reset)
+0x0244  LOOP_ITEM_COUNT   RO      31:0   COUNT    0          Items processed
+0x0248  LOOP_LATENCY      RO      15:0   MAX      0          Worst item latency
+0x024C  LOOP_COUNTS       RO      15:0   LOSS     0          Loss-of-lock and discarded-item counts
+                                  31:16  DISCARD  0
+======  ================  ======  =====  =======  =========  ===================================================================
+
+Channel manager
+~~~~~~~~~~~~~~~
+
+======  =============  ======  ====  ===========  =====  =====================================
+offset  register       access  bits  field        reset  description
+======  =============  ======  ====  ===========  =====  =====================================
+0x0280  MGR_ACTIVE_LO  RO      31:0  CHANNELS     0      Active channels 31:0
+0x0284  MGR_ACTIVE_HI  RO      15:0  CHANNELS     0      Active channels 47:32
+0x0288  MGR_REACQ_LO   RO      31:0  CHANNELS     0      Reacquisition pending, channels 31:0
+0x028C  MGR_REACQ_HI   RO      15:0  CHANNELS     0      Reacquisition pending, channels 47:32
+0x0290  MGR_STATUS     RO      15:0  ERROR_COUNT  0      Refused commands and busy flag
+                               16    BUSY         0
+======  =============  ======  ====  ===========  =====  =====================================
+
+Measurement epochs
+~~~~~~~~~~~~~~~~~~
+
+======  ================  ======  ====  =======  =====  =======================================================================
+offset  register          access  bits  field    reset  description
+======  ================  ======  ====  =======  =====  =======================================================================
+0x0300  MEAS_CTRL         RW      0     ENABLE   0      Epoch scheduler enable
+0x0304  MEAS_START_LO     RW      31:0  SAMPLE   0      First epoch 31:0
+0x0308  MEAS_START_HI     RW      15:0  SAMPLE   0      First epoch 47:32
+0x030C  MEAS_PERIOD       RW      31:0  SAMPLES  0      Epoch period in samples
+0x0310  MEAS_EPOCH_COUNT  RO      31:0  COUNT    0      Epochs taken
+0x0314  MEAS_LAST_LO      RO      31:0  SAMPLE   0      Last epoch sample 31:0. Reading it latches bits 47:32 into MEAS_LAST_HI
+0x0318  MEAS_LAST_HI      RO      15:0  SAMPLE   0      Last epoch sample 47:32 as latched
+0x031C  MEAS_MISSED       RO      15:0  COUNT    0      Missed epochs
+======  ================  ======  ====  =======  =====  =======================================================================
+
+DMA rings (0 measurements, 1 tracking, 2 raw)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+There are 3 copies at 0x0400 + r x 0x40.
+The offsets below are those of copy 0.
+
+======  ================  ======  =====  ================  =====  =============================================
+offset  register          access  bits   field             reset  description
+======  ================  ======  =====  ================  =====  =============================================
+0x0400  RING_CTRL         RW      0      ENABLE            0      Ring enable and write-index write-back enable
+                                  1      WRITEBACK_ENABLE  0
+0x0404  RING_BASE_LO      RW      31:0   ADDR              0      Ring base 31:0
+0x0408  RING_BASE_HI      RW      7:0    ADDR              0      Ring base 39:32
+0x040C  RING_SIZE         RW      15:0   ENTRIES           0      Ring size in entries
+0x0410  RING_READ_INDEX   RW      15:0   INDEX             0      Host read index
+0x0414  RING_WB_ADDR_LO   RW      31:0   ADDR              0      Write-back address 31:0
+0x0418  RING_WB_ADDR_HI   RW      7:0    ADDR              0      Write-back address 39:32
+0x041C  RING_WRITE_INDEX  RO      15:0   INDEX             0      Hardware write index
+0x0420  RING_STATUS       RO      15:0   DROP_COUNT        0      Drops, halt and error response
+                                  16     HALTED            0
+                                  18:17  ERROR_RESP        0
+                                  19     DROPPED           0
+======  ================  ======  =====  ================  =====  =============================================
+
+Raw capture
+~~~~~~~~~~~
+
+======  ============  ======  ====  ==========  =====  ==========================
+offset  register      access  bits  field       reset  description
+======  ============  ======  ====  ==========  =====  ==========================
+0x0500  RAW_CTRL      RW      0     ARM         0      Raw capture control
+                              1     ANTENNA     0
+                              2     SOURCE      0      0 FIFO output, 1 decimated
+                              3     CONTINUOUS  0
+0x0504  RAW_START_LO  RW      31:0  SAMPLE      0      Start sample 31:0
+0x0508  RAW_START_HI  RW      15:0  SAMPLE      0      Start sample 47:32
+0x050C  RAW_LENGTH    RW      31:0  BLOCKS      0      Capture length in blocks
+0x0510  RAW_STATUS    RO      0     BUSY        0      Capture running
+0x0514  RAW_BLOCKS    RO      31:0  COUNT       0      Blocks written
+======  ============  ======  ====  ==========  =====  ==========================
+
+1PPS and time mark
+~~~~~~~~~~~~~~~~~~
+
+In a build without timing ports (survey) these registers read zero and ignore writes.
+
+======  ===============  ======  =====  =======  =====  =========================================================================
+offset  register         access  bits   field    reset  description
+======  ===============  ======  =====  =======  =====  =========================================================================
+0x0580  PPS_CTRL         RW      0      ENABLE   0      1PPS enable, sub-sample cycle and width
+                                 12:8   CYCLE    0      Core cycle of the slot at which the pulse rises
+                                 31:16  WIDTH    0      Pulse width in core cycles
+0x0584  PPS_FIRST_LO     RW      31:0   SAMPLE   0      First pulse 31:0
+0x0588  PPS_FIRST_HI     RW      15:0   SAMPLE   0      First pulse 47:32
+0x058C  PPS_PERIOD       RW      31:0   SAMPLES  0      Pulse period in samples
+0x0590  TMARK_SAMPLE_LO  RO      31:0   SAMPLE   0      Time-mark sample 31:0. Reading it latches bits 47:32 into TMARK_SAMPLE_HI
+0x0594  TMARK_SAMPLE_HI  RO      15:0   SAMPLE   0      Time-mark sample 47:32 as latched
+0x0598  TMARK_STATUS     RO      4:0    CYCLE    0      Time-mark slot cycle and count
+                                 31:16  COUNT    0
+======  ===============  ======  =====  =======  =====  =========================================================================
+
+Channel shadow banks
+~~~~~~~~~~~~~~~~~~~~
+
+There are 48 copies at 0x1000 + ch x 0x40.
+The offsets below are those of copy 0.
+Banks at and above the build's channel count read zero and ignore writes.
+
+======  =================  ======  =====  ===============  =====  =================================================
+offset  register           access  bits   field            reset  description
+======  =================  ======  =====  ===============  =====  =================================================
+0x1000  CH_REF_SAMPLE_LO   RW      31:0   SAMPLE           none   Reference sample 31:0 (START)
+0x1004  CH_REF_SAMPLE_HI   RW      15:0   SAMPLE           none   Reference sample 47:32
+0x1008  CH_MOVE_SAMPLE_LO  RW      31:0   SAMPLE           none   Move sample 31:0 (MOVE)
+0x100C  CH_MOVE_SAMPLE_HI  RW      15:0   SAMPLE           none   Move sample 47:32
+0x1010  CH_REF_CODE        RW      13:0   CHIP             none   Chip index 0 to 10229
+                                   19:16  MS               none   Millisecond index, not used by the manager
+                                   30:20  SEC              none   Secondary index 0 to 1799
+0x1014  CH_REF_CODE_FRAC   RW      31:0   FRAC             none   Chip fraction at the reference sample, 2^-32 chip
+0x1018  CH_CARR_RATE       RW      31:0   RATE             none   Carrier rate, signed, 2^-32 cycle per sample
+0x101C  CH_DATA_CODE       RW      12:0   W                none   Data primary code Weil index and phase
+                                   29:16  P                none
+0x1020  CH_PILOT_CODE      RW      12:0   W                none   Pilot primary code Weil index and phase
+                                   29:16  P                none
+0x1024  CH_SEC_CODE        RW      10:0   W                none   Pilot secondary code Weil index and phase
+                                   27:16  P                none
+0x1028  CH_SETUP           RW      7:0    CODE_SPACING     none   Tap spacings and antenna
+                                   15:8   SUBC_SPACING     none
+                                   16     ANTENNA          none
+0x102C  CH_LOOP_CFG0       RW      15:0   PLL_K1           none   PLL gains
+                                   31:16  PLL_K2           none
+0x1030  CH_LOOP_CFG1       RW      15:0   PLL_K3           none   PLL and FLL gains
+                                   31:16  FLL_K1           none
+0x1034  CH_LOOP_CFG2       RW      15:0   FLL_K2           none   FLL and DLL gains
+                                   31:16  DLL_K1           none
+0x1038  CH_LOOP_CFG3       RW      15:0   SLL_K1           none   SLL gain
+0x103C  CH_LOCK_CFG        RW      3:0    COHERENT_EPOCHS  none   Integration, lock detection and reacquisition
+                                   11:4   LOCK_COUNT       none
+                                   12     REACQUIRE        none
+                                   31:16  CN0_LOCK_MIN     none
+======  =================  ======  =====  ===============  =====  =================================================

@@ -1,0 +1,306 @@
+// Register file races, commits and interrupts
+
+module tb_regfile_race;
+  import kg_pkg::*;
+  import kg_csr_pkg::*;
+  import kg_build_pkg::*;
+
+  `include "tb_regfile_harness.svh"
+
+  // Watchdog
+  initial begin
+    repeat (200_000) @(posedge clk);
+    $fatal(1, "tb_regfile_race: watchdog expired at cycle %0d", cycle_count);
+  end
+
+  // Read and write of one address presented in the same cycle
+  task automatic read_write_together(logic [15:0] addr, logic [31:0] value, output logic [31:0] read_data);
+    bit aw_done;
+    bit w_done;
+    bit ar_done;
+    bit b_done;
+    bit r_done;
+    @(negedge clk);
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = addr;
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = value;
+    s_axil_wstrb   = 4'hF;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = addr;
+    s_axil_bready  = 1'b1;
+    s_axil_rready  = 1'b1;
+    check(s_axil_awready && s_axil_wready && s_axil_arready, "slave ready for a read and a write together");
+    aw_done = 0;
+    w_done  = 0;
+    ar_done = 0;
+    b_done  = 0;
+    r_done  = 0;
+    while (!(b_done && r_done)) begin
+      if (s_axil_awvalid && s_axil_awready) aw_done = 1;
+      if (s_axil_wvalid && s_axil_wready) w_done = 1;
+      if (s_axil_arvalid && s_axil_arready) ar_done = 1;
+      if (s_axil_bvalid && s_axil_bready) b_done = 1;
+      if (s_axil_rvalid && s_axil_rready) begin
+        r_done = 1;
+        read_data = s_axil_rdata;
+      end
+      @(negedge clk);
+      if (aw_done) s_axil_awvalid = 1'b0;
+      if (w_done) s_axil_wvalid = 1'b0;
+      if (ar_done) s_axil_arvalid = 1'b0;
+      if (b_done) s_axil_bready = 1'b0;
+      if (r_done) s_axil_rready = 1'b0;
+    end
+  endtask
+
+  // Clearing write to IRQ_STATUS with an event raised at a cycle offset from the write
+  task automatic clear_with_event(int bit_index, int offset, output logic [31:0] status_after);
+    fork
+      begin
+        logic [1:0] resp;
+        axil_write(KG_REG_IRQ_STATUS, 32'(1) << bit_index, 4'hF, resp);
+      end
+      begin
+        // The write is carried out in the cycle after the handshake, which is two negedges on
+        repeat (2 + offset) @(negedge clk);
+        csr.irq_event[bit_index] = 1'b1;
+        @(negedge clk);
+        csr.irq_event[bit_index] = 1'b0;
+      end
+    join
+    repeat (3) @(posedge clk);
+    read_ok(KG_REG_IRQ_STATUS, status_after);
+  endtask
+
+  task automatic pulse_event(int bit_index);
+    @(negedge clk);
+    csr.irq_event[bit_index] = 1'b1;
+    @(negedge clk);
+    csr.irq_event[bit_index] = 1'b0;
+  endtask
+
+  task automatic fill_bank(int channel, output logic [31:0] words[16]);
+    for (int w = 0; w < 16; w++) begin
+      words[w] = $urandom() & BANK_MASKS[w];
+      if (channel < NUM_CHANNELS) write_ok(KG_CHAN_BANK_BASE + 16'(channel * KG_CHAN_BANK_STRIDE + w * 4), words[w]);
+    end
+  endtask
+
+  task automatic commit(int channel, host_cmd_e op, logic [3:0] strb = 4'hF);
+    write_ok(KG_REG_CMD_COMMIT, 32'(channel) | (32'(op) << 8), strb);
+  endtask
+
+  task automatic wait_commands(int count);
+    int waited;
+    waited = 0;
+    while (cmds_seen.size() < count && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    string seed_name;
+    logic [31:0] data;
+    logic [31:0] status_after;
+    logic [31:0] words[16];
+    logic [31:0] words_next[16];
+    logic [1:0] resp;
+    host_cmd_t expect_cmd;
+    bit irq_seen;
+    if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "amber";
+    seed = seed_hash(seed_name);
+    void'($urandom(seed));
+    $display("tb_regfile_race: build %s, seed %s (%0d)", BUILD_NAME, seed_name, seed);
+    bus_idle();
+    status_clear();
+    host_cmds.ready = 1'b1;
+
+    // Write in the first cycle after reset
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    axil_write(KG_REG_MEAS_PERIOD, 32'h1234_5678, 4'hF, resp);
+    read_ok(KG_REG_MEAS_PERIOD, data);
+    check(resp == AXI_RESP_OKAY && data == 32'h1234_5678, "first write after reset");
+
+    // A read and a write together: the read returns the old value
+    write_ok(KG_REG_IRQ_ENABLE, 32'h0000_0155);
+    read_write_together(KG_REG_IRQ_ENABLE, 32'h0000_0AAA, data);
+    check(data == 32'h0000_0155, $sformatf("read racing a write returned %h", data));
+    read_ok(KG_REG_IRQ_ENABLE, data);
+    check(data == 32'h0000_0AAA, "write racing a read landed");
+    write_ok(KG_CHAN_BANK_BASE + 16'h14, 32'hCAFE_0001);
+    read_write_together(KG_CHAN_BANK_BASE + 16'h14, 32'hBEEF_0002, data);
+    check(data == 32'hCAFE_0001, $sformatf("bank read racing a write returned %h", data));
+    read_ok(KG_CHAN_BANK_BASE + 16'h14, data);
+    check(data == 32'hBEEF_0002, "bank write racing a read landed");
+    $display("read and write together: old value returned, new value kept");
+
+    // Clearing write racing a new event on the same bit
+    write_ok(KG_REG_IRQ_ENABLE, '0);
+    for (int offset = -1; offset <= 2; offset++) begin
+      pulse_event(IRQ_DROP);
+      repeat (2) @(posedge clk);
+      clear_with_event(IRQ_DROP, offset, status_after);
+      check(status_after[IRQ_DROP] == (offset >= 0), $sformatf(
+            "event %0d cycles after the clear left the bit at %0d", offset, status_after[IRQ_DROP]));
+      write_ok(KG_REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    end
+    read_ok(KG_REG_IRQ_STATUS, data);
+    check(data == 0, "status clear");
+    $display("clear racing an event: the event is kept");
+
+    // Interrupt output
+    for (int b = 0; b < NUM_IRQ; b++) begin
+      write_ok(KG_REG_IRQ_ENABLE, 32'(1) << b);
+      check(!irq, $sformatf("irq raised with no status, bit %0d", b));
+      pulse_event(b);
+      repeat (2) @(posedge clk);
+      #1;
+      check(irq, $sformatf("irq not raised by bit %0d", b));
+      write_ok(KG_REG_IRQ_ENABLE, ~(32'(1) << b));
+      repeat (2) @(posedge clk);
+      #1;
+      check(!irq, $sformatf("irq raised by disabled bit %0d", b));
+      write_ok(KG_REG_IRQ_STATUS, 32'(1) << b);
+    end
+    write_ok(KG_REG_IRQ_ENABLE, '0);
+    $display("interrupt output: %0d sources checked", NUM_IRQ);
+
+    // Commit sends the bank as one command
+    for (int k = 0; k < 20; k++) begin
+      int channel;
+      host_cmd_e op;
+      channel = (k < 16) ? $urandom_range(NUM_CHANNELS - 1) : NUM_CHANNELS + $urandom_range(63 - NUM_CHANNELS);
+      op = host_cmd_e'($urandom_range(7));
+      fill_bank(channel, words);
+      cmds_seen.delete();
+      commit(channel, op);
+      wait_commands(1);
+      expect_cmd = bank_to_cmd(words, channel, op);
+      check(cmds_seen.size() == 1 && cmds_seen[0] == expect_cmd, $sformatf("commit %0d on channel %0d", k, channel));
+      if (cmds_seen.size() == 1 && cmds_seen[0] != expect_cmd) begin
+        $display("  got    %p", cmds_seen[0]);
+        $display("  expect %p", expect_cmd);
+      end
+    end
+    $display("commit: 20 commands checked");
+
+    // Commit with partial strobes takes zero for the other bytes
+    cmds_seen.delete();
+    commit(2, HOST_CMD_START, 4'b0001);
+    commit(1, HOST_CMD_START, 4'b0000);
+    wait_commands(1);
+    repeat (30) @(posedge clk);
+    check(cmds_seen.size() == 1 && cmds_seen[0].op == HOST_CMD_NOP && cmds_seen[0].channel == 2,
+          "commit with byte 1 unstrobed sends NOP, and no strobe commits nothing");
+
+    // Commit while busy is refused
+    host_cmds.ready = 1'b0;
+    fill_bank(3, words);
+    cmds_seen.delete();
+    commit(3, HOST_CMD_START);
+    read_ok(KG_REG_CMD_STATUS, data);
+    check(data[0] && !data[1], "busy while the manager holds off");
+    fill_bank(3, words_next);
+    commit(4, HOST_CMD_STOP);
+    read_ok(KG_REG_CMD_STATUS, data);
+    check(data[0] && data[1], "second commit refused");
+    read_ok(KG_REG_IRQ_STATUS, data);
+    check(data[IRQ_CMD_ERROR], "refused commit raises CMD_ERROR");
+    @(negedge clk);
+    host_cmds.ready = 1'b1;
+    wait_commands(1);
+    repeat (30) @(posedge clk);
+    check(cmds_seen.size() == 1 && cmds_seen[0] == bank_to_cmd(words, 3, HOST_CMD_START),
+          "held commit delivered unchanged and the refused one dropped");
+    read_ok(KG_REG_CMD_STATUS, data);
+    check(!data[0] && data[1], "busy clears and the refusal stays");
+    write_ok(KG_REG_CMD_STATUS, 32'h2);
+    read_ok(KG_REG_CMD_STATUS, data);
+    check(data == 0, "refusal cleared by writing one");
+    write_ok(KG_REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // A commit refused during the bank readout, and bank writes that follow a commit
+    fill_bank(5, words);
+    cmds_seen.delete();
+    commit(5, HOST_CMD_LOOP);
+    write_ok(KG_REG_CMD_COMMIT, 32'h0000_0106);
+    write_ok(KG_CHAN_BANK_BASE + 16'(5 * KG_CHAN_BANK_STRIDE + 4 * 15), 32'hFFFF_FFFF);
+    wait_commands(2);
+    repeat (30) @(posedge clk);
+    check(cmds_seen.size() == 1 && cmds_seen[0] == bank_to_cmd(words, 5, HOST_CMD_LOOP),
+          "commit during readout refused and later bank writes do not change the command");
+    read_ok(KG_REG_CMD_STATUS, data);
+    check(data[1], "refusal during readout flagged");
+    write_ok(KG_REG_CMD_STATUS, 32'h2);
+
+    // High half of the sample counter is latched by the low read
+    @(negedge clk);
+    csr.time_status.sample_n = 48'h1234_8765_4321;
+    read_ok(KG_REG_SAMPLE_LO, data);
+    check(data == 32'h8765_4321, "sample low word");
+    @(negedge clk);
+    csr.time_status.sample_n = 48'h5678_0000_0000;
+    read_ok(KG_REG_SAMPLE_HI, data);
+    check(data == 32'h1234, $sformatf("sample high word %h, expected the latched 1234", data));
+
+    @(negedge clk);
+    csr.meas_status.last_epoch = 48'hABCD_0000_0001;
+    read_ok(KG_REG_MEAS_LAST_LO, data);
+    @(negedge clk);
+    csr.meas_status.last_epoch = 48'h0000_0000_0002;
+    read_ok(KG_REG_MEAS_LAST_HI, data);
+    check(data == 32'hABCD, $sformatf("epoch high word %h, expected the latched ABCD", data));
+    @(negedge clk);
+    csr.time_mark_status.sample_n = 48'h7777_0000_0001;
+    read_ok(KG_REG_TMARK_SAMPLE_LO, data);
+    @(negedge clk);
+    csr.time_mark_status.sample_n = 48'h0000_0000_0002;
+    read_ok(KG_REG_TMARK_SAMPLE_HI, data);
+    check(data == (HAS_TIMING_PORTS ? 32'h7777 : 32'h0), $sformatf("time-mark high word %h", data));
+    $display("high words latched by the low reads");
+
+    // Reset in the middle of a read, then an access in the first cycle after it
+    fork
+      begin
+        @(negedge clk);
+        s_axil_arvalid = 1'b1;
+        s_axil_araddr  = KG_REG_BLOCK_MAGIC;
+        s_axil_rready  = 1'b0;
+        repeat (3) @(negedge clk);
+        s_axil_arvalid = 1'b0;
+      end
+      begin
+        repeat (2) @(posedge clk);
+        do_reset(1);
+      end
+    join
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+    bus_idle();
+    check(!s_axil_rvalid && !s_axil_bvalid, "reset drops the pending response");
+    read_ok(KG_REG_MEAS_PERIOD, data);
+    check(data == 0, "reset clears configuration");
+    fork
+      begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+      begin
+        @(negedge clk);
+        axil_write(KG_REG_MEAS_PERIOD, 32'h0BAD_F00D, 4'hF, resp);
+      end
+    join
+    read_ok(KG_REG_MEAS_PERIOD, data);
+    check(resp == AXI_RESP_OKAY && data == 32'h0BAD_F00D, "write presented at the end of a one-cycle reset");
+
+    $display("tb_regfile_race: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

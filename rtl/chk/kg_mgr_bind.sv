@@ -1,0 +1,40 @@
+// Channel manager checker binds
+
+bind kg_chan_mgr kg_mgr_chk #(
+    .MAX_IN_FLIGHT(MAX_IN_FLIGHT)
+) u_mgr_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .host_valid       (host_cmds.valid),
+    .host_ready       (host_cmds.ready),
+    .lane_valid       (lane_cmd.valid),
+    .lane_ready       (lane_cmd.ready),
+    .lane_gen         (lane_cmd.gen),
+    .lane_apply_sample(lane_cmd.apply_sample),
+    .lane_payload     (lane_cmd.payload),
+    .loop_valid       (loop_cmds.valid),
+    .loop_ready       (loop_cmds.ready),
+    .loop_data        (loop_cmds.data),
+    .loss_ready       (loss_events.ready),
+    .pipe_count       (pipe_count),
+    .s1_valid         (s1_valid),
+    .side_push_ready  (side_push_ready),
+    .side_pop_valid   (side_pop_valid),
+    .handoff_out_valid(handoff_out_valid),
+    .lane_push        (lane_push),
+    .lane_push_ready  (lane_push_ready),
+    .loop_push        (loop_push),
+    .loop_push_ready  (loop_push_ready),
+    .active           (active),
+    .allocated        (allocated),
+    .reacq_pending    (reacq_pending),
+    .release_pending  (release_pending)
+);
+
+bind kg_timing kg_mgr_timing_chk u_timing_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pps_enable     (pps_cfg.enable),
+    .pps_out        (pps_out),
+    .time_mark_event(time_mark_event)
+);

@@ -1,0 +1,3 @@
+rtl/chk/kg_mgr_chk.sv
+rtl/chk/kg_mgr_timing_chk.sv
+rtl/chk/kg_mgr_bind.sv

@@ -1,0 +1,93 @@
+// Channel manager checker
+
+module kg_mgr_chk
+  import kg_pkg::*;
+  import kg_build_pkg::*;
+#(
+    parameter int MAX_IN_FLIGHT = 4,
+    localparam int LEVEL_W = $clog2(MAX_IN_FLIGHT + 1)
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         host_valid,
+    input logic                         host_ready,
+    input logic                         lane_valid,
+    input logic                         lane_ready,
+    input gen_t                         lane_gen,
+    input sample_n_t                    lane_apply_sample,
+    input lane_cmd_t                    lane_payload,
+    input logic                         loop_valid,
+    input logic                         loop_ready,
+    input loop_cmd_t                    loop_data,
+    input logic                         loss_ready,
+    input logic      [     LEVEL_W-1:0] pipe_count,
+    input logic                         s1_valid,
+    input logic                         side_push_ready,
+    input logic                         side_pop_valid,
+    input logic                         handoff_out_valid,
+    input logic                         lane_push,
+    input logic                         lane_push_ready,
+    input logic                         loop_push,
+    input logic                         loop_push_ready,
+    input logic      [NUM_CHANNELS-1:0] active,
+    input logic      [NUM_CHANNELS-1:0] allocated,
+    input logic      [NUM_CHANNELS-1:0] reacq_pending,
+    input logic      [NUM_CHANNELS-1:0] release_pending
+);
+
+  // Hold outputs until taken
+  a_lane_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_valid && !lane_ready |=> lane_valid && $stable(
+      lane_gen
+  ) && $stable(
+      lane_apply_sample
+  ) && $stable(
+      lane_payload
+  ));
+
+  a_loop_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_valid && !loop_ready |=> loop_valid && $stable(loop_data));
+
+  // Refuse transfers in reset
+  a_host_reset :
+  assert property (@(posedge clk) !rst_n |=> !host_ready && !loss_ready);
+
+  // Credits keep every queue from filling
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(pipe_count) <= MAX_IN_FLIGHT);
+
+  a_side_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> side_push_ready);
+
+  a_side_order :
+  assert property (@(posedge clk) disable iff (!rst_n) handoff_out_valid |-> side_pop_valid);
+
+  a_lane_room :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_push |-> lane_push_ready);
+
+  a_loop_room :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_push |-> loop_push_ready);
+
+  // Channel state invariants
+  a_active_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) (active & ~allocated) == '0);
+
+  a_pending_active :
+  assert property (@(posedge clk) disable iff (!rst_n) ((reacq_pending | release_pending) & ~active) == '0);
+
+  a_pending_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) (reacq_pending & release_pending) == '0);
+
+  // Every start carries sub-dumps
+  a_start_sub_dump :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid && lane_payload.op == CMD_START |-> lane_payload.sub_dump);
+
+  // Loss events are always taken
+  a_loss_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> loss_ready);
+
+  c_credit_full :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(pipe_count) == MAX_IN_FLIGHT);
+
+endmodule

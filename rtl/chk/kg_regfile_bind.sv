@@ -1,0 +1,34 @@
+// Register file checker bind
+
+bind kg_regfile kg_regfile_chk u_regfile_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .awready      (s_axil_awready),
+    .wready       (s_axil_wready),
+    .arready      (s_axil_arready),
+    .bvalid       (s_axil_bvalid),
+    .bready       (s_axil_bready),
+    .bresp        (s_axil_bresp),
+    .rvalid       (s_axil_rvalid),
+    .rready       (s_axil_rready),
+    .rdata        (s_axil_rdata),
+    .rresp        (s_axil_rresp),
+    .cmd_valid    (host_cmds.valid),
+    .cmd_ready    (host_cmds.ready),
+    .cmd_data     (host_cmds.data),
+    .commit_busy  (commit_busy),
+    .commit_refuse(commit_refuse),
+    .write_commit (write_commit),
+    .irq_status   (irq_status),
+    .irq_events   (irq_events)
+);
+
+bind kg_regfile_banks kg_regfile_banks_chk u_regfile_banks_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .commit_active(commit_active),
+    .commit_start (commit_start),
+    .commit_busy  (commit_busy),
+    .read_grant   (read_grant),
+    .write_grant  (write_grant)
+);

@@ -1,0 +1,3 @@
+rtl/chk/kg_regfile_chk.sv
+rtl/chk/kg_regfile_banks_chk.sv
+rtl/chk/kg_regfile_bind.sv

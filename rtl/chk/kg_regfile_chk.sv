@@ -1,0 +1,57 @@
+// Register file checker
+
+module kg_regfile_chk
+  import kg_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        awready,
+    input logic                        wready,
+    input logic                        arready,
+    input logic                        bvalid,
+    input logic                        bready,
+    input logic      [            1:0] bresp,
+    input logic                        rvalid,
+    input logic                        rready,
+    input logic      [AXIL_DATA_W-1:0] rdata,
+    input logic      [            1:0] rresp,
+    input logic                        cmd_valid,
+    input logic                        cmd_ready,
+    input host_cmd_t                   cmd_data,
+    input logic                        commit_busy,
+    input logic                        commit_refuse,
+    input logic                        write_commit,
+    input logic      [    NUM_IRQ-1:0] irq_status,
+    input logic      [    NUM_IRQ-1:0] irq_events
+);
+
+  // Hold responses until taken
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(bresp));
+
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      rdata
+  ) && $stable(
+      rresp
+  ));
+
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd_data));
+
+  // Refuse transfers in reset and answer nothing after it
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |=> !awready && !wready && !arready && !bvalid && !rvalid && !cmd_valid);
+
+  // A commit is refused only while one is pending
+  a_refuse_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_refuse |-> write_commit && commit_busy);
+
+  // No event is lost
+  a_event_sets :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (($past(irq_events) & ~irq_status) == '0));
+
+  c_refuse :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_refuse);
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/mgr/kg_mgr_first_set.sv
+rtl/mgr/kg_mgr_handoff.sv
+rtl/mgr/kg_chan_mgr.sv
+rtl/mgr/kg_timing.sv

@@ -1,0 +1,2 @@
+rtl/regfile/kg_regfile_banks.sv
+rtl/regfile/kg_regfile.sv

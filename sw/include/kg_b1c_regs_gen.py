@@ -1,0 +1,505 @@
+#!/usr/bin/env python3
+"""Register map of the B1C baseband.
+
+Writes the C header (sw/include/kg_b1c_regs.h), the register tables at the end of
+doc/spec/registers.rst and the testbench register model (dv/unit/regfile/kg_regmap_tb.svh).
+Run from the repository root: python3 sw/include/kg_b1c_regs_gen.py
+"""
+
+import pathlib
+import sys
+
+# Access kinds
+RO, RW, W1C, WO = "RO", "RW", "W1C", "WO"
+
+IRQ_NAMES = [
+    "SAMPLE_ERROR", "REALIGN", "CODEGEN_READY", "LATE_UPDATE", "MEAS_EPOCH", "RING_MEAS",
+    "RING_TRACK", "RING_RAW", "DMA_ERROR", "DROP", "LOSS_OF_LOCK", "CMD_ERROR", "TIME_MARK",
+]
+
+
+class Field:
+    def __init__(self, name, msb, lsb, src=None, reset="0", desc=""):
+        self.name, self.msb, self.lsb, self.src, self.reset, self.desc = name, msb, lsb, src, reset, desc
+
+    @property
+    def width(self):
+        return self.msb - self.lsb + 1
+
+    @property
+    def mask(self):
+        return ((1 << self.width) - 1) << self.lsb
+
+
+class Reg:
+    def __init__(self, name, offset, access, fields, desc, latch=None, latched=False):
+        self.name, self.offset, self.access, self.fields, self.desc = name, offset, access, fields, desc
+        self.latch = latch      # name of the HI register this LO read latches
+        self.latched = latched  # HI half returned from the latch
+
+
+class Block:
+    """A group of registers, optionally repeated with a stride."""
+
+    def __init__(self, title, base, regs, count=1, stride=0, index="", present="1", absent_note=""):
+        self.title, self.base, self.regs = title, base, regs
+        self.count, self.stride, self.index = count, stride, index
+        self.present, self.absent_note = present, absent_note
+
+
+def f(name, msb, lsb, src=None, reset="0", desc=""):
+    return Field(name, msb, lsb, src, reset, desc)
+
+
+GLOBAL = Block("Identity and global control", 0x0000, [
+    Reg("BLOCK_MAGIC", 0x000, RO, [f("MAGIC", 31, 0, "BLOCK_MAGIC", "32'h4B47B1C0")],
+        "Block identifier 0x4B47B1C0"),
+    Reg("BLOCK_VERSION", 0x004, RO, [f("VERSION", 15, 0, "BLOCK_VERSION", "16'h0100")],
+        "Block version, major in bits 15:8"),
+    Reg("BUILD_ID", 0x008, RO, [
+        f("ID", 7, 0, "BUILD_ID", "BUILD_ID", "0 survey, 1 lite, 2 reduced survey"),
+        f("ANTENNAS", 11, 8, "NUM_ANTENNAS", "NUM_ANTENNAS"),
+        f("CHANNELS", 23, 16, "NUM_CHANNELS", "NUM_CHANNELS"),
+        f("CYCLES_PER_SAMPLE", 31, 24, "CYCLES_PER_SAMPLE", "CYCLES_PER_SAMPLE"),
+    ], "Build identity and sizes"),
+    Reg("BUILD_CONFIG", 0x00C, RO, [
+        f("SAMPLES_PER_CHIP", 7, 0, "SAMPLES_PER_CHIP", "SAMPLES_PER_CHIP"),
+        f("LANES", 11, 8, "NUM_LANES", "NUM_LANES"),
+        f("DECIMATION", 15, 12, "DECIMATION", "DECIMATION"),
+        f("FULL_QMBOC", 16, 16, "FULL_QMBOC", "FULL_QMBOC"),
+        f("REAL_IF", 17, 17, "REAL_IF_INPUT", "REAL_IF_INPUT"),
+        f("TIMING_PORTS", 18, 18, "HAS_TIMING_PORTS", "HAS_TIMING_PORTS"),
+    ], "Build options"),
+    Reg("BUILD_SIZES", 0x010, RO, [
+        f("HYPOTHESES", 15, 0, "NUM_HYPOTHESES", "NUM_HYPOTHESES"),
+        f("SAMPLE_RATE_KHZ", 31, 16, "SAMPLE_RATE_HZ / 1000", "SAMPLE_RATE_HZ / 1000"),
+    ], "Search array size and sample rate"),
+    Reg("STATUS", 0x014, RO, [
+        f("CODEGEN_READY", 0, 0, "csr.codegen_ready", desc="Legendre stores filled"),
+        f("TIME_RUNNING", 1, 1, "csr.time_status.running", desc="Sample slots are running"),
+    ], "Global status"),
+    Reg("SAMPLE_LO", 0x018, RO, [f("SAMPLE", 31, 0, "csr.time_status.sample_n[31:0]")],
+        "Receiver sample counter bits 31:0. Reading it latches bits 47:32 into SAMPLE_HI", latch="SAMPLE_HI"),
+    Reg("SAMPLE_HI", 0x01C, RO, [f("SAMPLE", 15, 0, "csr.time_status.sample_n[47:32]")],
+        "Sample counter bits 47:32 as latched by the last SAMPLE_LO read", latched=True),
+    Reg("IRQ_STATUS", 0x020, W1C, [f(n, i, i, desc="") for i, n in enumerate(IRQ_NAMES)],
+        "Interrupt status, set by events, cleared by writing one"),
+    Reg("IRQ_ENABLE", 0x024, RW, [f(n, i, i) for i, n in enumerate(IRQ_NAMES)],
+        "Interrupt enable, same bit layout as IRQ_STATUS"),
+    Reg("CMD_COMMIT", 0x028, WO, [
+        f("CHANNEL", 5, 0, desc="Channel whose bank is sent"),
+        f("OP", 10, 8, desc="Command code (NOP 0, START 1, STOP 2, RELEASE 3, MOVE 4, LOOP 5)"),
+    ], "Sends the channel's shadow bank as one command. Reads zero"),
+    Reg("CMD_STATUS", 0x02C, W1C, [
+        f("BUSY", 0, 0, desc="A commit is being read out or waits for the manager (read-only)"),
+        f("REFUSED", 1, 1, desc="A commit arrived while busy and was dropped (write one to clear)"),
+    ], "Commit status"),
+])
+
+FE = Block("Front end, one block per antenna", 0x0100, [
+    Reg("FE_CTRL", 0x00, RW, [
+        f("DC_ENABLE", 0, 0, "csr.fe_cfg[{i}].dc_enable"),
+        f("DC_SHIFT", 7, 4, "csr.fe_cfg[{i}].dc_shift"),
+        f("BLANK_ENABLE", 8, 8, "csr.fe_cfg[{i}].blank_enable"),
+        f("AGC_ENABLE", 9, 9, "csr.fe_cfg[{i}].agc_enable"),
+        f("GAIN_OVERRIDE", 16, 16, "csr.fe_cfg[{i}].gain_override"),
+        f("GAIN_VALUE", 29, 24, "csr.fe_cfg[{i}].gain_value"),
+    ], "Front-end enables and gain override"),
+    Reg("FE_BLANK", 0x04, RW, [f("THRESHOLD", 5, 0, "csr.fe_cfg[{i}].blank_threshold")],
+        "Pulse-blanking magnitude threshold"),
+    Reg("FE_AGC", 0x08, RW, [
+        f("WINDOW_LOG2", 4, 0, "csr.fe_cfg[{i}].agc_window_log2"),
+        f("LEVEL", 13, 8, "csr.fe_cfg[{i}].agc_level"),
+        f("TARGET", 31, 16, "csr.fe_cfg[{i}].agc_target"),
+    ], "AGC statistics window, magnitude level and occupancy target"),
+    Reg("FE_OVERFLOW", 0x0C, RO, [f("COUNT", 15, 0, "csr.fe_status[{i}].overflow_count")], "FIFO overflow count"),
+    Reg("FE_UNDERRUN", 0x10, RO, [f("COUNT", 15, 0, "csr.fe_status[{i}].underrun_count")], "FIFO underrun count"),
+    Reg("FE_REALIGN", 0x14, RO, [f("COUNT", 15, 0, "csr.fe_status[{i}].realign_count")], "Realignment count"),
+    Reg("FE_BLANK_COUNT", 0x18, RO, [f("COUNT", 31, 0, "csr.fe_status[{i}].blank_count")], "Blanked samples"),
+    Reg("FE_AGC_HIGH", 0x1C, RO, [f("COUNT", 31, 0, "csr.fe_status[{i}].agc_high_count")],
+        "Samples over the AGC level in the last window"),
+    Reg("FE_GAIN", 0x20, RO, [
+        f("GAIN", 5, 0, "csr.fe_status[{i}].gain"),
+        f("PAIRED", 8, 8, "csr.fe_status[{i}].paired"),
+    ], "Gain output and pairing state"),
+    Reg("FE_DC", 0x24, RO, [
+        f("I", 15, 0, "csr.fe_status[{i}].dc_i"),
+        f("Q", 31, 16, "csr.fe_status[{i}].dc_q"),
+    ], "DC estimates"),
+], count=2, stride=0x40, index="a", present="a < NUM_ANTENNAS",
+    absent_note="Antenna 1 reads zero and ignores writes in a one-antenna build.")
+
+LANES = Block("Correlator lanes", 0x0200, [
+    Reg("LANE_COUNTS", 0x00, RO, [
+        f("LATE", 15, 0, "csr.lane_status[{i}].late_count"),
+        f("STALE", 31, 16, "csr.lane_status[{i}].stale_count"),
+    ], "Late-update and stale-generation counts"),
+], count=6, stride=0x4, index="l", present="l < NUM_LANES",
+    absent_note="Lanes at and above the build's lane count read zero.")
+
+LOOP = Block("Loop engine", 0x0240, [
+    Reg("LOOP_APPLY_DELAY", 0x00, RW, [
+        f("DELAY", 15, 0, "csr.loop_cfg.apply_delay", "DEFAULT_APPLY_DELAY",
+          "Samples from a dump to its update (240 survey, 96 lite after reset)")],
+        "Update apply delay D"),
+    Reg("LOOP_ITEM_COUNT", 0x04, RO, [f("COUNT", 31, 0, "csr.loop_status.item_count")], "Items processed"),
+    Reg("LOOP_LATENCY", 0x08, RO, [f("MAX", 15, 0, "csr.loop_status.max_latency")], "Worst item latency"),
+    Reg("LOOP_COUNTS", 0x0C, RO, [
+        f("LOSS", 15, 0, "csr.loop_status.loss_count"),
+        f("DISCARD", 31, 16, "csr.loop_status.discard_count"),
+    ], "Loss-of-lock and discarded-item counts"),
+])
+
+MGR = Block("Channel manager", 0x0280, [
+    Reg("MGR_ACTIVE_LO", 0x00, RO, [f("CHANNELS", 31, 0, "csr.mgr_status.active[31:0]")], "Active channels 31:0"),
+    Reg("MGR_ACTIVE_HI", 0x04, RO, [f("CHANNELS", 15, 0, "csr.mgr_status.active[47:32]")], "Active channels 47:32"),
+    Reg("MGR_REACQ_LO", 0x08, RO, [f("CHANNELS", 31, 0, "csr.mgr_status.reacq_pending[31:0]")],
+        "Reacquisition pending, channels 31:0"),
+    Reg("MGR_REACQ_HI", 0x0C, RO, [f("CHANNELS", 15, 0, "csr.mgr_status.reacq_pending[47:32]")],
+        "Reacquisition pending, channels 47:32"),
+    Reg("MGR_STATUS", 0x10, RO, [
+        f("ERROR_COUNT", 15, 0, "csr.mgr_status.cmd_error_count"),
+        f("BUSY", 16, 16, "csr.mgr_status.cmd_busy"),
+    ], "Refused commands and busy flag"),
+])
+
+MEAS = Block("Measurement epochs", 0x0300, [
+    Reg("MEAS_CTRL", 0x00, RW, [f("ENABLE", 0, 0, "csr.meas_cfg.enable")], "Epoch scheduler enable"),
+    Reg("MEAS_START_LO", 0x04, RW, [f("SAMPLE", 31, 0, "csr.meas_cfg.start_sample[31:0]")], "First epoch 31:0"),
+    Reg("MEAS_START_HI", 0x08, RW, [f("SAMPLE", 15, 0, "csr.meas_cfg.start_sample[47:32]")], "First epoch 47:32"),
+    Reg("MEAS_PERIOD", 0x0C, RW, [f("SAMPLES", 31, 0, "csr.meas_cfg.period")], "Epoch period in samples"),
+    Reg("MEAS_EPOCH_COUNT", 0x10, RO, [f("COUNT", 31, 0, "csr.meas_status.epoch_count")], "Epochs taken"),
+    Reg("MEAS_LAST_LO", 0x14, RO, [f("SAMPLE", 31, 0, "csr.meas_status.last_epoch[31:0]")],
+        "Last epoch sample 31:0. Reading it latches bits 47:32 into MEAS_LAST_HI", latch="MEAS_LAST_HI"),
+    Reg("MEAS_LAST_HI", 0x18, RO, [f("SAMPLE", 15, 0, "csr.meas_status.last_epoch[47:32]")],
+        "Last epoch sample 47:32 as latched", latched=True),
+    Reg("MEAS_MISSED", 0x1C, RO, [f("COUNT", 15, 0, "csr.meas_status.missed_count")], "Missed epochs"),
+])
+
+RING = Block("DMA rings (0 measurements, 1 tracking, 2 raw)", 0x0400, [
+    Reg("RING_CTRL", 0x00, RW, [
+        f("ENABLE", 0, 0, "csr.ring_cfg[{i}].enable"),
+        f("WRITEBACK_ENABLE", 1, 1, "csr.ring_cfg[{i}].writeback_enable"),
+    ], "Ring enable and write-index write-back enable"),
+    Reg("RING_BASE_LO", 0x04, RW, [f("ADDR", 31, 0, "csr.ring_cfg[{i}].base[31:0]")], "Ring base 31:0"),
+    Reg("RING_BASE_HI", 0x08, RW, [f("ADDR", 7, 0, "csr.ring_cfg[{i}].base[39:32]")], "Ring base 39:32"),
+    Reg("RING_SIZE", 0x0C, RW, [f("ENTRIES", 15, 0, "csr.ring_cfg[{i}].size")], "Ring size in entries"),
+    Reg("RING_READ_INDEX", 0x10, RW, [f("INDEX", 15, 0, "csr.ring_cfg[{i}].read_index")], "Host read index"),
+    Reg("RING_WB_ADDR_LO", 0x14, RW, [f("ADDR", 31, 0, "csr.ring_cfg[{i}].writeback_addr[31:0]")],
+        "Write-back address 31:0"),
+    Reg("RING_WB_ADDR_HI", 0x18, RW, [f("ADDR", 7, 0, "csr.ring_cfg[{i}].writeback_addr[39:32]")],
+        "Write-back address 39:32"),
+    Reg("RING_WRITE_INDEX", 0x1C, RO, [f("INDEX", 15, 0, "csr.ring_status[{i}].write_index")],
+        "Hardware write index"),
+    Reg("RING_STATUS", 0x20, RO, [
+        f("DROP_COUNT", 15, 0, "csr.ring_status[{i}].drop_count"),
+        f("HALTED", 16, 16, "csr.ring_status[{i}].halted"),
+        f("ERROR_RESP", 18, 17, "csr.ring_status[{i}].error_resp"),
+        f("DROPPED", 19, 19, "csr.ring_status[{i}].dropped"),
+    ], "Drops, halt and error response"),
+], count=3, stride=0x40, index="r")
+
+RAW = Block("Raw capture", 0x0500, [
+    Reg("RAW_CTRL", 0x00, RW, [
+        f("ARM", 0, 0, "csr.raw_cfg.arm"),
+        f("ANTENNA", 1, 1, "csr.raw_cfg.antenna"),
+        f("SOURCE", 2, 2, "csr.raw_cfg.source", desc="0 FIFO output, 1 decimated"),
+        f("CONTINUOUS", 3, 3, "csr.raw_cfg.continuous"),
+    ], "Raw capture control"),
+    Reg("RAW_START_LO", 0x04, RW, [f("SAMPLE", 31, 0, "csr.raw_cfg.start_sample[31:0]")], "Start sample 31:0"),
+    Reg("RAW_START_HI", 0x08, RW, [f("SAMPLE", 15, 0, "csr.raw_cfg.start_sample[47:32]")], "Start sample 47:32"),
+    Reg("RAW_LENGTH", 0x0C, RW, [f("BLOCKS", 31, 0, "csr.raw_cfg.length_blocks")], "Capture length in blocks"),
+    Reg("RAW_STATUS", 0x10, RO, [f("BUSY", 0, 0, "csr.raw_status.busy")], "Capture running"),
+    Reg("RAW_BLOCKS", 0x14, RO, [f("COUNT", 31, 0, "csr.raw_status.blocks_done")], "Blocks written"),
+])
+
+TIMING = Block("1PPS and time mark", 0x0580, [
+    Reg("PPS_CTRL", 0x00, RW, [
+        f("ENABLE", 0, 0, "csr.pps_cfg.enable"),
+        f("CYCLE", 12, 8, "csr.pps_cfg.cycle", desc="Core cycle of the slot at which the pulse rises"),
+        f("WIDTH", 31, 16, "csr.pps_cfg.width", desc="Pulse width in core cycles"),
+    ], "1PPS enable, sub-sample cycle and width"),
+    Reg("PPS_FIRST_LO", 0x04, RW, [f("SAMPLE", 31, 0, "csr.pps_cfg.first_sample[31:0]")], "First pulse 31:0"),
+    Reg("PPS_FIRST_HI", 0x08, RW, [f("SAMPLE", 15, 0, "csr.pps_cfg.first_sample[47:32]")], "First pulse 47:32"),
+    Reg("PPS_PERIOD", 0x0C, RW, [f("SAMPLES", 31, 0, "csr.pps_cfg.period")], "Pulse period in samples"),
+    Reg("TMARK_SAMPLE_LO", 0x10, RO, [f("SAMPLE", 31, 0, "csr.time_mark_status.sample_n[31:0]")],
+        "Time-mark sample 31:0. Reading it latches bits 47:32 into TMARK_SAMPLE_HI", latch="TMARK_SAMPLE_HI"),
+    Reg("TMARK_SAMPLE_HI", 0x14, RO, [f("SAMPLE", 15, 0, "csr.time_mark_status.sample_n[47:32]")],
+        "Time-mark sample 47:32 as latched", latched=True),
+    Reg("TMARK_STATUS", 0x18, RO, [
+        f("CYCLE", 4, 0, "csr.time_mark_status.cycle"),
+        f("COUNT", 31, 16, "csr.time_mark_status.count"),
+    ], "Time-mark slot cycle and count"),
+], present="HAS_TIMING_PORTS",
+    absent_note="In a build without timing ports (survey) these registers read zero and ignore writes.")
+
+BANK = Block("Channel shadow banks", 0x1000, [
+    Reg("CH_REF_SAMPLE_LO", 0x00, RW, [f("SAMPLE", 31, 0)], "Reference sample 31:0 (START)"),
+    Reg("CH_REF_SAMPLE_HI", 0x04, RW, [f("SAMPLE", 15, 0)], "Reference sample 47:32"),
+    Reg("CH_MOVE_SAMPLE_LO", 0x08, RW, [f("SAMPLE", 31, 0)], "Move sample 31:0 (MOVE)"),
+    Reg("CH_MOVE_SAMPLE_HI", 0x0C, RW, [f("SAMPLE", 15, 0)], "Move sample 47:32"),
+    Reg("CH_REF_CODE", 0x10, RW, [
+        f("CHIP", 13, 0, desc="Chip index 0 to 10229"),
+        f("MS", 19, 16, desc="Millisecond index, not used by the manager"),
+        f("SEC", 30, 20, desc="Secondary index 0 to 1799"),
+    ], "Code phase at the reference sample, whole chips"),
+    Reg("CH_REF_CODE_FRAC", 0x14, RW, [f("FRAC", 31, 0)], "Chip fraction at the reference sample, 2^-32 chip"),
+    Reg("CH_CARR_RATE", 0x18, RW, [f("RATE", 31, 0)], "Carrier rate, signed, 2^-32 cycle per sample"),
+    Reg("CH_DATA_CODE", 0x1C, RW, [f("W", 12, 0), f("P", 29, 16)], "Data primary code Weil index and phase"),
+    Reg("CH_PILOT_CODE", 0x20, RW, [f("W", 12, 0), f("P", 29, 16)], "Pilot primary code Weil index and phase"),
+    Reg("CH_SEC_CODE", 0x24, RW, [f("W", 10, 0), f("P", 27, 16)], "Pilot secondary code Weil index and phase"),
+    Reg("CH_SETUP", 0x28, RW, [
+        f("CODE_SPACING", 7, 0), f("SUBC_SPACING", 15, 8), f("ANTENNA", 16, 16),
+    ], "Tap spacings and antenna"),
+    Reg("CH_LOOP_CFG0", 0x2C, RW, [f("PLL_K1", 15, 0), f("PLL_K2", 31, 16)], "PLL gains"),
+    Reg("CH_LOOP_CFG1", 0x30, RW, [f("PLL_K3", 15, 0), f("FLL_K1", 31, 16)], "PLL and FLL gains"),
+    Reg("CH_LOOP_CFG2", 0x34, RW, [f("FLL_K2", 15, 0), f("DLL_K1", 31, 16)], "FLL and DLL gains"),
+    Reg("CH_LOOP_CFG3", 0x38, RW, [f("SLL_K1", 15, 0)], "SLL gain"),
+    Reg("CH_LOCK_CFG", 0x3C, RW, [
+        f("COHERENT_EPOCHS", 3, 0), f("LOCK_COUNT", 11, 4), f("REACQUIRE", 12, 12), f("CN0_LOCK_MIN", 31, 16),
+    ], "Integration, lock detection and reacquisition"),
+], count=48, stride=0x40, index="ch", present="ch < NUM_CHANNELS",
+    absent_note="Banks at and above the build's channel count read zero and ignore writes.")
+
+BLOCKS = [GLOBAL, FE, LANES, LOOP, MGR, MEAS, RING, RAW, TIMING, BANK]
+
+
+def reg_masks(reg):
+    mask = 0
+    for fld in reg.fields:
+        mask |= fld.mask
+    return mask
+
+
+# C header
+def write_header(path):
+    out = []
+    out.append("/* B1C baseband registers, generated by sw/include/kg_b1c_regs_gen.py */")
+    out.append("#ifndef KG_B1C_REGS_H")
+    out.append("#define KG_B1C_REGS_H")
+    out.append("")
+    out.append("/* Field masks are in place: (value & MASK) >> SHIFT extracts a field. */")
+    out.append("")
+    out.append("#define KG_BLOCK_MAGIC 0x4B47B1C0u")
+    out.append("#define KG_MAX_CHANNELS 48u")
+    out.append("#define KG_CHAN_BANK_BASE 0x%04Xu" % BANK.base)
+    out.append("#define KG_CHAN_BANK_STRIDE 0x%02Xu" % BANK.stride)
+    out.append("#define KG_CHAN_BANK(ch) (KG_CHAN_BANK_BASE + (ch) * KG_CHAN_BANK_STRIDE)")
+    out.append("")
+    out.append("/* Commit operations */")
+    for name, code in [("NOP", 0), ("START", 1), ("STOP", 2), ("RELEASE", 3), ("MOVE", 4), ("LOOP", 5)]:
+        out.append("#define KG_CMD_OP_%s %du" % (name, code))
+    out.append("")
+    out.append("/* Interrupt bits */")
+    for i, n in enumerate(IRQ_NAMES):
+        out.append("#define KG_IRQ_%s %d" % (n, i))
+    for blk in BLOCKS:
+        out.append("")
+        out.append("/* %s */" % blk.title)
+        if blk.count > 1:
+            out.append("#define KG_%s_COUNT %du" % (blk.regs[0].name.split("_")[0], blk.count))
+            out.append("#define KG_%s_STRIDE 0x%02Xu" % (blk.regs[0].name.split("_")[0], blk.stride))
+        for reg in blk.regs:
+            if blk is BANK:
+                out.append("#define KG_BANK_%s 0x%02Xu" % (reg.name, reg.offset))
+                out.append("#define KG_REG_%s(%s) (KG_CHAN_BANK(%s) + KG_BANK_%s)" %
+                           (reg.name, blk.index, blk.index, reg.name))
+            elif blk.count > 1:
+                out.append("#define KG_REG_%s(%s) (0x%04Xu + (%s) * 0x%02Xu)" %
+                           (reg.name, blk.index, blk.base + reg.offset, blk.index, blk.stride))
+            else:
+                out.append("#define KG_REG_%s 0x%04Xu" % (reg.name, blk.base + reg.offset))
+            for fld in reg.fields:
+                out.append("#define KG_%s_%s_SHIFT %d" % (reg.name, fld.name, fld.lsb))
+                out.append("#define KG_%s_%s_MASK 0x%08Xu" % (reg.name, fld.name, fld.mask))
+    out.append("")
+    out.append("#endif")
+    path.write_text("\n".join(out) + "\n")
+
+
+# Register tables for the specification
+def rst_table(rows, header):
+    widths = [max(len(str(r[i])) for r in rows + [header]) for i in range(len(header))]
+    line = "  ".join("=" * w for w in widths)
+    fmt = lambda r: "  ".join(str(c).ljust(w) for c, w in zip(r, widths)).rstrip()
+    return [line, fmt(header), line] + [fmt(r) for r in rows] + [line]
+
+
+def reset_text(fld):
+    text = fld.reset
+    named = {"BUILD_ID": "build", "NUM_ANTENNAS": "build", "NUM_CHANNELS": "build", "CYCLES_PER_SAMPLE": "build",
+             "SAMPLES_PER_CHIP": "build", "NUM_LANES": "build", "DECIMATION": "build", "FULL_QMBOC": "build",
+             "REAL_IF_INPUT": "build", "HAS_TIMING_PORTS": "build", "NUM_HYPOTHESES": "build",
+             "SAMPLE_RATE_HZ / 1000": "build", "DEFAULT_APPLY_DELAY": "240 or 96"}
+    if text in named:
+        return named[text]
+    if "'h" in text:
+        return "0x" + text.split("'h")[1]
+    return text
+
+
+def write_rst(path):
+    text = path.read_text() if path.exists() else ""
+    marker = "Register tables\n---------------"
+    head = text.split(marker)[0].rstrip() + "\n\n" if marker in text else text
+    out = [marker, ""]
+    out.append("Offsets are byte addresses. Reset values marked build come from the build parameters, and")
+    out.append("bank words have no reset value.")
+    for blk in BLOCKS:
+        out.append("")
+        out.append(blk.title)
+        out.append("~" * len(blk.title))
+        out.append("")
+        if blk.count > 1:
+            out.append("There are %d copies at 0x%04X + %s x 0x%X." % (blk.count, blk.base, blk.index, blk.stride))
+            out.append("The offsets below are those of copy 0.")
+        if blk.absent_note:
+            out.append(blk.absent_note)
+        if blk.count > 1 or blk.absent_note:
+            out.append("")
+        rows = []
+        for reg in blk.regs:
+            for k, fld in enumerate(reg.fields):
+                offset = "0x%04X" % (blk.base + reg.offset) if k == 0 else ""
+                name = reg.name if k == 0 else ""
+                acc = reg.access if k == 0 else ""
+                bits = "%d" % fld.lsb if fld.msb == fld.lsb else "%d:%d" % (fld.msb, fld.lsb)
+                reset = "none" if blk is BANK else ("0" if reg.access == WO else reset_text(fld))
+                rows.append([offset, name, acc, bits, fld.name, reset, fld.desc or (reg.desc if k == 0 else "")])
+        out += rst_table(rows, ["offset", "register", "access", "bits", "field", "reset", "description"])
+    path.write_text(head + "\n".join(out) + "\n")
+
+
+# Testbench register model
+def write_svh(path):
+    out = ["// Register model tables, generated by sw/include/kg_b1c_regs_gen.py", ""]
+    entries = []
+    for blk in BLOCKS:
+        if blk is BANK:
+            continue
+        for idx in range(blk.count):
+            for reg in blk.regs:
+                entries.append((blk, idx, reg))
+    out.append("localparam int NUM_MAP_REGS = %d;" % len(entries))
+    out.append("")
+    for blk in BLOCKS:
+        if blk.count == 1:
+            for reg in blk.regs:
+                out.append("localparam logic [15:0] KG_REG_%s = 16'h%04X;" % (reg.name, blk.base + reg.offset))
+    out.append("localparam logic [15:0] KG_CHAN_BANK_BASE = 16'h%04X;" % BANK.base)
+    out.append("localparam int KG_CHAN_BANK_STRIDE = %d;" % BANK.stride)
+    for reg in BANK.regs:
+        out.append("localparam int KG_BANK_%s = %d;" % (reg.name, reg.offset))
+    out.append("")
+    out.append("typedef enum int {ACC_RO, ACC_RW, ACC_W1C, ACC_WO} access_e;")
+    out.append("")
+    out.append("typedef struct {")
+    out.append("  string name;")
+    out.append("  logic [15:0] offset;")
+    out.append("  access_e access;")
+    out.append("  logic [31:0] mask;")
+    out.append("  bit present;")
+    out.append("  bit latch;")
+    out.append("  bit latched;")
+    out.append("  bit drives;")
+    out.append("} map_entry_t;")
+    out.append("")
+    out.append("function automatic map_entry_t map_entry(int k);")
+    out.append("  map_entry_t e;")
+    out.append("  case (k)")
+    for k, (blk, idx, reg) in enumerate(entries):
+        cond = blk.present.replace(blk.index, str(idx)) if blk.index else blk.present
+        name = reg.name + ("[%d]" % idx if blk.count > 1 else "")
+        drives = reg.access == RW and all(fld.src for fld in reg.fields)
+        out.append("    %d: e = '{\"%s\", 16'h%04X, ACC_%s, 32'h%08X, (%s), %d, %d, %d};" %
+                   (k, name, blk.base + blk.stride * idx + reg.offset, reg.access, reg_masks(reg), cond,
+                    1 if reg.latch else 0, 1 if reg.latched else 0, 1 if drives else 0))
+    out.append("    default: e = '{\"none\", 16'h0000, ACC_RO, 32'h0, 1'b0, 0, 0, 0};")
+    out.append("  endcase")
+    out.append("  return e;")
+    out.append("endfunction")
+    out.append("")
+    # Reset values
+    out.append("function automatic logic [31:0] map_reset(int k);")
+    out.append("  logic [31:0] v;")
+    out.append("  v = '0;")
+    out.append("  case (k)")
+    for k, (blk, idx, reg) in enumerate(entries):
+        if reg.access in (RW,) or blk is GLOBAL and reg.access == RO and reg.fields[0].src and \
+                not reg.fields[0].src.startswith("csr."):
+            parts = []
+            for fld in reg.fields:
+                if fld.reset != "0":
+                    parts.append("v[%d:%d] = %d'(%s);" % (fld.msb, fld.lsb, fld.width, fld.reset))
+            if parts:
+                out.append("    %d: begin" % k)
+                for p in parts:
+                    out.append("      " + p)
+                out.append("    end")
+    out.append("    default: ;")
+    out.append("  endcase")
+    out.append("  return v;")
+    out.append("endfunction")
+    out.append("")
+    # Read-only sources
+    out.append("// Value of a read-only register from the csr inputs")
+    out.append("function automatic logic [31:0] map_status(int k);")
+    out.append("  logic [31:0] v;")
+    out.append("  v = '0;")
+    out.append("  case (k)")
+    for k, (blk, idx, reg) in enumerate(entries):
+        if reg.access != RO:
+            continue
+        lines = []
+        for fld in reg.fields:
+            if fld.src is None:
+                continue
+            src = fld.src.replace("{i}", str(idx))
+            lines.append("v[%d:%d] = %d'(%s);" % (fld.msb, fld.lsb, fld.width, src))
+        if lines:
+            out.append("    %d: begin" % k)
+            for l in lines:
+                out.append("      " + l)
+            out.append("    end")
+    out.append("    default: ;")
+    out.append("  endcase")
+    out.append("  return v;")
+    out.append("endfunction")
+    out.append("")
+    # Configuration outputs
+    out.append("// Value of a read-write register as seen on the csr outputs")
+    out.append("function automatic logic [31:0] map_config(int k);")
+    out.append("  logic [31:0] v;")
+    out.append("  v = '0;")
+    out.append("  case (k)")
+    for k, (blk, idx, reg) in enumerate(entries):
+        if reg.access != RW or not all(fld.src for fld in reg.fields):
+            continue
+        out.append("    %d: begin" % k)
+        for fld in reg.fields:
+            src = fld.src.replace("{i}", str(idx))
+            out.append("      v[%d:%d] = %d'(%s);" % (fld.msb, fld.lsb, fld.width, src))
+        out.append("    end")
+    out.append("    default: ;")
+    out.append("  endcase")
+    out.append("  return v;")
+    out.append("endfunction")
+    out.append("")
+    # Bank word masks
+    out.append("localparam logic [15:0][31:0] BANK_MASKS = {")
+    masks = ["32'h%08X" % reg_masks(r) for r in reversed(BANK.regs)]
+    out.append("    " + ",\n    ".join(masks))
+    out.append("};")
+    path.write_text("\n".join(out) + "\n")
+
+
+def main():
+    root = pathlib.Path(sys.argv[1]) if len(sys.argv) > 1 else pathlib.Path(".")
+    write_header(root / "sw/include/kg_b1c_regs.h")
+    write_rst(root / "doc/spec/registers.rst")
+    write_svh(root / "dv/unit/regfile/kg_regmap_tb.svh")
+    print("register map: %d blocks written" % len(BLOCKS))
+
+
+if __name__ == "__main__":
+    main()
