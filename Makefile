@@ -97,8 +97,12 @@ mutants:
 # Structural checks by synthesis
 elab:
 	@mkdir -p $(OUT)/elab
-	$(foreach b,$(BUILDS),$(call elab_build,$(b))
-	)
+	@for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  $(ELAB_CMD) --top kg_b1c_$$b -f rtl/kg_b1c_$$b.f > $(OUT)/elab/$$b.log 2>&1 || { cat $(OUT)/elab/$$b.log; exit 1; }; \
+	  grep -q "$(ELAB_REPORT_MARK)" $(OUT)/elab/$$b.log || { echo "elab $$b: no report"; exit 1; }; \
+	done
+	@echo "elab: passed"
 
 clean:
 	rm -rf build
