@@ -38,9 +38,9 @@ Commands
 --------
 
 Every command is decided in the order of arrival, at the moment it enters the decision stage, with
-n the sample on the slot bus in that cycle. The start sample is s1 = n + 64. This margin of 64
-samples (512 core cycles in survey and 1,280 in lite) covers the manager's 21-cycle pipeline, the
-output queues and the lane's load. Every field of an output that the table below does not name is
+n the sample on the slot bus in that cycle. The start sample is s1 = n + 512. This margin of 512
+samples (4,096 core cycles in survey and 10,240 in lite) covers the manager's 21-cycle pipeline, the
+output queues and eight code-fetch loads of one lane at 384 cycles each. Every field of an output that the table below does not name is
 zero.
 
 .. list-table::
@@ -145,7 +145,10 @@ flight and commands can be accepted on consecutive cycles. ``host_cmds.ready`` a
 is high at all other times.
 
 The lane port is a single queue in command order, and the lane holds a channel's next command
-until the previous one for that channel has applied. A second command for a channel less than 64
+until the previous one for that channel has applied. A lane also takes a START only when its code
+fetch can take a load, which is at most once per 384 cycles. A burst of STARTs is therefore on time
+when you issue them round-robin over the lanes (channel 0, 8, 16 and so on), and STARTs that wait
+behind another lane's loads can apply late. A second command for a channel less than 512
 samples after its START, or before its MOVE's sample, therefore also delays the commands queued
 behind it. Those can reach the lane after their apply sample, and the lane then applies them late
 with its phase correction (exact for up to 255 samples) and counts them. The MOVE lead of at most

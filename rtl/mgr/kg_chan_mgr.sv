@@ -16,7 +16,9 @@ module kg_chan_mgr
     output logic               cmd_error_event
 );
 
-  localparam int START_MARGIN = 64;
+  // Eight STARTs to one lane need 3,072 cycles of code-fetch loads, so the margin covers that burst
+  localparam int START_MARGIN = 512;
+  localparam int MOVE_MIN_AHEAD = 64;
   localparam int DELTA_W = 24;
   // A MOVE holds the lane's command register until it applies, and commands queued behind a
   // command for that channel wait, so its lead is kept short enough for the lane to correct them.
@@ -199,7 +201,7 @@ module kg_chan_mgr
     s1_delta_ok <= (delta[SAMPLE_N_W-1:DELTA_W] == '0) ||
         ((delta[SAMPLE_N_W-1:DELTA_W] == '1) && (delta[DELTA_W-1:0] != '0));
     s1_ref_ok <= (s0_cmd.ref_chip < CHIP_IDX_W'(PRIMARY_LEN)) && (s0_cmd.ref_sec_idx < SEC_IDX_W'(SECONDARY_LEN));
-    s1_move_ok <= (ahead[SAMPLE_N_W-1:MOVE_AHEAD_W] == '0) && (ahead >= SAMPLE_N_W'(START_MARGIN));
+    s1_move_ok <= (ahead[SAMPLE_N_W-1:MOVE_AHEAD_W] == '0) && (ahead >= SAMPLE_N_W'(MOVE_MIN_AHEAD));
   end
 
   // Stage 2: decide against the channel state

@@ -283,7 +283,7 @@ function automatic bit model_command(host_cmd_t cmd, sample_n_t n);
       end
     end
     HOST_CMD_MOVE: begin
-      accept = NUM_ANTENNAS > 1 && channel_ok && model_active[ch] && ahead >= START_MARGIN &&
+      accept = NUM_ANTENNAS > 1 && channel_ok && model_active[ch] && ahead >= MOVE_MIN_AHEAD &&
           ahead < 256;
       if (accept) begin
         model_antenna[ch] = !model_antenna[ch];

@@ -5,7 +5,8 @@ package tb_mgr_pkg;
   import kg_pkg::*;
   import kg_build_pkg::*;
 
-  localparam int START_MARGIN = 64;
+  localparam int START_MARGIN = 512;
+  localparam int MOVE_MIN_AHEAD = 64;
 
   // Hash a seed name to an integer
   function automatic int unsigned seed_hash(string name);
