@@ -90,7 +90,7 @@ lint:
 	@echo "lint: passed"
 
 # Planted faults of the units whose own tests pass
-MUTANT_UNITS := meas dma frontend
+MUTANT_UNITS := meas dma frontend codegen mgr regfile
 mutants:
 	@bash dv/mutants/run.sh $(MUTANT_UNITS)
 
