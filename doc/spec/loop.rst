@@ -1,0 +1,669 @@
+Loop engine
+===========
+
+The loop engine (``kg_loop_engine``) closes the carrier and code loops of every
+tracking channel. It takes the lanes' dump events and the channel manager's
+loop commands through one ordered input, reads each dump's taps and the
+channel's loop state, and for every dump it sends exactly one NCO update to the
+lane and one tracking record to the DMA. One shared pipeline serves all
+channels. It accepts one item per 16-cycle beat, runs the discriminators on a
+shared pipelined CORDIC and a pipelined shift-subtract divider, and does the
+read, update and writeback of the channel's loop state inside one beat, so
+items of one channel can follow each other back to back.
+
+The carrier loop is a third-order PLL with a Costas (two-quadrant)
+discriminator, assisted by a second-order FLL during pull-in. It tracks the
+weighted full-QMBOC prompt (``TAP_QMBOC_P``) in the survey build and the pilot
+BOC(1,1) prompt (``TAP_PILOT_P``) in the lite build. The code loop is a
+carrier-aided first-order DLL on ``TAP_PILOT_E`` and ``TAP_PILOT_L`` with a
+normalized early-minus-late envelope discriminator. A first-order SLL on
+``TAP_PILOT_SE`` and ``TAP_PILOT_SL`` steers the subcarrier offset, and
+side-peak recovery steps it by half a subcarrier period when it strays more
+than a quarter period from the code. A channel starts in pull-in with 1 ms
+sub-dumps and switches to 10 ms dumps once all three lock detectors agree.
+
+Secondary-code synchronization, the secondary-code wipe and coherent
+integration beyond 10 ms are not built. The engine never changes the secondary
+index and never sets ``sec_sync`` (see `Items not built`_).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Port
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - input
+     - Core clock and synchronous active-low core reset
+   * - ``slot``
+     - ``kg_slot_if.sink``
+     - Sample slot bus. The engine itself does not use it. The bound checker
+       reads ``sample_n`` from it
+   * - ``dump_events``
+     - ``kg_stream_if.sink``, ``dump_event_t``
+     - Dump events in dump order (sample, then lane, then slot)
+   * - ``dump_rd``
+     - ``kg_dump_rd_if.reader``
+     - Tap read of one dump slot
+   * - ``loop_cmds``
+     - ``kg_stream_if.sink``, ``loop_cmd_t``
+     - INIT, SETTINGS and STOP from the channel manager
+   * - ``loop_update``
+     - ``kg_update_if.source``, ``loop_update_t``
+     - One NCO and status update per live dump
+   * - ``track_records``
+     - ``kg_stream_if.source``, ``entry_t``
+     - One tracking record (``track_record_t`` layout) per dump
+   * - ``loss_events``
+     - ``kg_stream_if.source``, ``loss_event_t``
+     - One event per channel that loses lock
+   * - ``cfg``
+     - ``loop_global_cfg_t``
+     - ``apply_delay`` D in samples
+   * - ``status``
+     - ``loop_status_t``
+     - Counters, see `Status`_
+   * - ``loss_event_pulse``
+     - output
+     - One-cycle pulse the cycle after each accepted loss event (interrupt
+       ``IRQ_LOSS_OF_LOCK``)
+
+A channel number is ``{lane, slot}``, that is ``lane * 8 + slot``, and loop
+commands name a channel by that number.
+
+Reset
+-----
+
+``rst_n`` clears the beat counter, the generation table (every channel
+inactive), the output FIFOs and the status counters. While ``rst_n`` is low and
+in the first cycle after it rises, ``dump_events.ready``, ``loop_cmds.ready``
+and ``dump_rd.req`` are low. Every output ``valid`` is gated with ``rst_n``, so
+no port is active in reset, even before the first clock edge. The loop-state
+memory is not cleared, because a channel's row is only read after an INIT has
+written it. An item accepted before a reset is lost with the reset.
+
+Input and beat timing
+---------------------
+
+The engine runs in beats of 16 cycles. It accepts at most one item at the
+first cycle of a beat and holds every ``ready`` low in the other 15 cycles. When
+both inputs are valid at a beat start, the loop command is taken and the dump
+waits, so the acceptance order is the processing order. Dump events are taken
+in the order they arrive.
+
+One cycle after accepting a dump (offset 1) the engine raises ``dump_rd.req``
+for one cycle with the dump's lane and slot. It takes the taps in the cycle
+``dump_rd.rvalid`` is high, which must be 1 to 14 cycles after ``req``. The
+lanes' read latency is the localparam ``DUMP_RD_LATENCY`` (2 cycles), and the
+bound checker asserts it. Any fixed latency from 1 to 14 cycles works in a
+testbench.
+
+An item moves through four beats. Offsets below count cycles from the
+acceptance cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Offset
+     - Step
+   * - 0
+     - Item accepted
+   * - 1
+     - ``dump_rd.req``, taps captured on ``rvalid``
+   * - 17 to 21
+     - CORDIC operations issued (PLL prompt, subcarrier early, subcarrier
+       late, early, late)
+   * - 37 to 41
+     - CORDIC results
+   * - 41, 43
+     - Divider operations issued (subcarrier, then code)
+   * - 49
+     - Loop-state row read, generation check
+   * - 59, 61
+     - Divider results (subcarrier, then code)
+   * - 63
+     - Loop-state row written, generation table written, update, record and
+       loss event pushed to their output FIFOs
+   * - 64
+     - Outputs valid at the ports
+
+The outputs leave through first-word fall-through FIFOs of depth 4. At the
+start of a beat the engine holds, accepting nothing and advancing nothing, for
+as long as any of the three output FIFOs is full. Nothing is ever dropped.
+
+Throughput and budget
+---------------------
+
+Every update applies at ``apply_sample = dump.sample + D`` with D =
+``cfg.apply_delay`` (default 240 samples in survey and 96 in lite, 1,920 cycles
+in both). D must be at least the budget below and less than one millisecond of
+samples (40,920 in survey, 16,368 in lite), because the mode switch assumes no
+sub-dump falls between a dump and its update.
+
+The worst window is all 48 channels dumping on one sample with C loop commands
+queued ahead of them. The last dump is accepted at most 15 + 16 x (47 + C)
+cycles after the events are offered, and its update is valid 64 cycles later
+(the specified bound is 384). With the lane's transport of at most one slot
+(8 cycles in survey, 20 in lite) the window fits 1,920 cycles for C up to 46
+in both builds, even at the latency bound:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Cycles
+   * - Wait for the first beat
+     - 15
+   * - 47 further dumps at 16 cycles
+     - 752
+   * - 46 loop commands at 16 cycles
+     - 736
+   * - Latency bound (nominal 64)
+     - 384
+   * - Transport to the lane, at most
+     - 20
+   * - Total
+     - 1,907
+
+With the nominal latency, C can reach 65.
+
+The channel manager sends at most one INIT and one STOP per channel event, so
+the queue never holds that many commands in practice.
+
+Loop state
+----------
+
+Each channel has one row of 561 bits in a one-port RAM (``kg_ram_1p``, 48
+rows), holding its ``loop_cfg_t``, filter accumulators,
+detectors and mode. A separate flop table holds each channel's generation and
+an active bit. The row is read at offset 49 and written back at offset 63 of
+the same item, and the next item's read comes at offset 65 at the earliest, so
+there is no read-after-write hazard, even for back-to-back items of one
+channel.
+
+Items are handled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Item
+     - Action
+   * - INIT
+     - Writes the channel's generation table entry (``gen``, active) and the
+       initial row. ``acc_freq = carr_rate * 2^24``, ``acc_accel = 0``,
+       ``code_base = code_rate - aid(carr_rate)``, state ``TRACK_PULL_IN``,
+       ``sub_dump = 1``, polarity 0, ``subc_ofs = 0``, ``pll_avg = 8192``,
+       every other detector average, count and flag, C/N0 filter and ``prev``,
+       side-peak
+       count, soft-symbol sum and pull-in count zero, and ``loop_cfg_t`` from
+       the command. ``start_sample`` and
+       ``antenna`` are not used. No update, no record
+   * - SETTINGS
+     - If ``gen`` equals the channel's generation and the channel is active,
+       replaces the row's ``loop_cfg_t`` and keeps everything else. Otherwise
+       it is ignored. No update, no record
+   * - STOP
+     - Writes ``gen`` into the generation table and clears active. The row is
+       left as it is. No update, no record
+   * - Dump, live
+     - ``gen`` equals the generation table entry and the channel is active.
+       Runs the loops, writes the row back, sends one update and one record
+   * - Dump, stale
+     - Any other dump. Sends one record with ``FLAG_DISCARDED`` and no update,
+       writes nothing, counts ``discard_count``
+
+The writeback is gated by the generation table at the write cycle (it is
+dropped if the generation changed after the read). Because read and writeback
+of one item are in one beat and the table only changes at an item's offset 63,
+this is exactly the stale test above. So every live dump gives exactly one
+update and one record, every stale dump exactly one record, and the outputs of
+one channel leave in acceptance order.
+
+A dump or command whose channel number is at or above the build's channel count
+(48 in survey, 16 in lite) touches no state. Such a dump gets a discarded
+record.
+
+Discriminators
+--------------
+
+The engine works on the dump's taps as 32-bit signed I and Q values. The PLL
+prompt P is ``taps[TAP_QMBOC_P]`` in survey and ``taps[TAP_PILOT_P]`` in lite.
+The prompt angle atan2(Q, I) is taken as the signal's carrier phase minus the
+NCO phase, so a positive angle calls for a higher ``carr_rate``. The early tap
+is the replica advanced by half the code spacing, so ``|E| > |L|`` means the
+replica lags and calls for a higher ``code_rate``. In the same way
+``|SE| > |SL|`` means the replica subcarrier lags and calls for a higher
+``subc_ofs``.
+
+The CORDIC (vectoring mode, 18 iterations, 42-bit internal width with six guard
+bits, angle kept to 2^-20 cycle) returns for each operand the four-quadrant
+angle theta in units of 2^-16 cycle (16-bit, wrapping) and the magnitude
+multiplied by the CORDIC gain (about 1.64676). The gain cancels in every ratio
+below, so the magnitudes are used as they come.
+
+Angles are reduced to a half cycle by
+``fold(x) = ((x + 2^14) mod 2^15) - 2^14``, which gives a value in
+[-2^14, 2^14).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Output
+     - Definition
+     - Units
+   * - ``pll_disc`` e\ :sub:`p`
+     - ``fold(theta(P))``, the Costas error
+     - 2^-16 cycle, range ±0.25 cycle
+   * - ``fll_disc`` e\ :sub:`f`
+     - ``fold(e_p - e_p,prev)`` when the previous live dump of the channel had
+       the same dump length (``prev_valid``), else 0. This equals
+       atan2(cross, dot) of consecutive prompts reduced to a half cycle, so
+       secondary-code flips do not disturb it
+     - 2^-16 cycle per dump interval
+   * - ``dll_disc`` e\ :sub:`d`
+     - ``sign(|E| - |L|) * min(floor(2^15 * abs(|E| - |L|) / (|E| + |L|)),
+       32767)``, and 0 when ``|E| + |L| = 0``. The divider is a 16-step
+       restoring shift-subtract pipeline
+     - 2^-15, range ±1
+   * - ``sll_disc`` e\ :sub:`s`
+     - The same as e\ :sub:`d`, with ``TAP_PILOT_SE`` and ``TAP_PILOT_SL`` in
+       place of E and L
+     - 2^-15, range ±1
+
+The polarity bit negates the PLL input, which turns theta by half a cycle. The
+Costas fold removes exactly that, so e\ :sub:`p` does not depend on polarity in
+this build.
+
+For a verifier, e\ :sub:`p` is within ±4 LSB of the rounded floating-point
+value when ``|P| >= 1024``, and e\ :sub:`d` and e\ :sub:`s` are within
+±(1 + 8192 / S) LSB of the floating-point ratio, where S is the sum of the two
+tap magnitudes (±3 LSB at S = 4096). The divider works on magnitudes with six
+fraction bits, which the CORDIC keeps, while the C/N0 estimator takes the
+integer magnitude.
+
+Everything after the discriminators (``fll_disc``, rates, subcarrier offset,
+detectors, mode, polarity and flags) is an exact integer function of the
+record's ``pll_disc``, ``dll_disc``, ``sll_disc``, ``cn0`` and ``pilot_i``, the
+dump event and the channel's earlier records, so a model can check it bit for
+bit from the records.
+
+Carrier loop
+------------
+
+Let M\ :sub:`2` = 1 and M\ :sub:`3` = 1 while the state's ``sub_dump`` is 1
+(1 ms dumps) and M\ :sub:`2` = 10 and M\ :sub:`3` = 100 otherwise (10 ms
+dumps). The FLL terms are used only in ``TRACK_PULL_IN``. All products are of a
+signed 16-bit discriminator and an unsigned 16-bit coefficient from
+``loop_cfg_t``, and the accumulators are 56-bit signed values that wrap.
+
+.. code-block:: text
+
+   P1 = e_p * pll_k1                                     LSB 2^-16 rate
+   P2 = e_p * pll_k2 * M2 + FLL * e_f * fll_k1 * 2^8     LSB 2^-24 rate
+   P3 = e_p * pll_k3 * M3 + FLL * e_f * fll_k2 * 2^8     LSB 2^-31 rate
+
+   acc_accel' = acc_accel + P3
+   acc_freq'  = acc_freq + P2 + (acc_accel' >>> 7)
+   carr_rate  = ((acc_freq' >>> 24) + (P1 >>> 16)) mod 2^32
+
+Here ``>>>`` is an arithmetic shift (floor) and "rate" is one LSB of
+``carr_rate`` (2^-32 cycle per sample). ``acc_freq`` is the carrier rate with
+24 fraction bits.
+
+The coefficients are normalized to T = 1 ms. With the sample rate fs,
+K\ :sub:`r` = 2^32 / fs rate LSB per hertz, a PLL noise bandwidth B\ :sub:`n`,
+ω\ :sub:`0` = B\ :sub:`n` / 0.7845, an FLL noise bandwidth B\ :sub:`f` and
+ω\ :sub:`f` = B\ :sub:`f` / 0.53:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value (T = 0.001 s)
+     - Survey, B\ :sub:`n` = 10 Hz, B\ :sub:`f` = 10 Hz
+   * - ``pll_k1``
+     - 2.4 ω\ :sub:`0` K\ :sub:`r`
+     - 3,211
+   * - ``pll_k2``
+     - 1.1 ω\ :sub:`0`\ :sup:`2` T K\ :sub:`r` 2^8
+     - 4,803
+   * - ``pll_k3``
+     - ω\ :sub:`0`\ :sup:`3` T\ :sup:`2` K\ :sub:`r` 2^15
+     - 7,125
+   * - ``fll_k1``
+     - 1.414 ω\ :sub:`f` K\ :sub:`r`
+     - 2,800
+   * - ``fll_k2``
+     - ω\ :sub:`f`\ :sup:`2` T K\ :sub:`r` 2^7
+     - 4,782
+
+The same B\ :sub:`n` holds in both modes, so B\ :sub:`n` T is ten times larger
+after the switch to 10 ms. Keep B\ :sub:`n` at or below 10 Hz, or narrow it with
+a SETTINGS command once the record shows ``TRACK_LOCKED``. Coefficients must
+fit 16 bits, which limits a lite PLL to about 15 Hz.
+
+Code loop
+---------
+
+.. code-block:: text
+
+   aid(r)    = (r * 2788940) >>> 32            2788940 = round(2^32 / 1540)
+   code_rate = (code_base + aid(carr_rate) + ((e_d * dll_k1) >>> 18)) mod 2^32
+
+``aid`` is the carrier aiding (B1C carrier and chip rate differ by exactly
+1,540), using the new ``carr_rate`` of the same dump. ``code_base`` is set at
+INIT and never changes, so the DLL is first order around the aided rate. For a
+DLL noise bandwidth B\ :sub:`d` and a discriminator slope K\ :sub:`d` (e\
+:sub:`d` / 2^15 per chip of error), ``dll_k1`` = 32 B\ :sub:`d` K\ :sub:`r` /
+K\ :sub:`d`. For example BOC(1,1) with an early-late spacing of d chips has
+K\ :sub:`d` near 3 / (1 - 1.5 d).
+
+Subcarrier loop
+---------------
+
+``subc_ofs`` is the subcarrier phase offset from the code phase, in 2^-32
+chip, so 2^31 is half a BOC(1,1) subcarrier period. The SLL adds a phase step
+to it at every live dump, with M\ :sub:`2` as in the carrier loop.
+
+.. code-block:: text
+
+   subc_ofs' = (subc_ofs + ((e_s * sll_k1 * M2) >>> 4)) mod 2^32     (signed)
+
+For an SLL noise bandwidth B\ :sub:`s` and a discriminator slope K\ :sub:`s`
+(e\ :sub:`s` / 2^15 per chip of subcarrier error), ``sll_k1`` = 4 B\ :sub:`s`
+T 2^21 / K\ :sub:`s` with T = 0.001 s. With ``sll_k1`` = 0 the offset stays at
+0 and no side-peak step can happen.
+
+Side-peak recovery then looks at the new offset. The count is
+``side_count`` in the row, and N is the lock-detector limit below.
+
+.. code-block:: text
+
+   if |subc_ofs'| > 2^30:
+       if side_count + 1 >= N:
+           subc_ofs' = subc_ofs' + 2^31 (mod 2^32), polarity toggles, side_count = 0
+       else:
+           side_count = side_count + 1
+   else:
+       side_count = 0
+
+The step moves the offset by half a period toward zero. It inverts the
+BOC(1,1) prompts, and the polarity bit toggles (see `Polarity`_) so that the
+soft symbol keeps its sign. The update and record of the stepping dump carry
+the new offset.
+
+C/N0 estimator
+--------------
+
+The estimator keeps the mean magnitude m of the PLL prompt magnitude ``mag``
+(CORDIC output), the mean absolute step a between the magnitudes of successive
+live dumps, and the previous magnitude ``prev``, all 36-bit unsigned, and
+compares m and a in the log domain. Taking steps between dumps keeps slow
+amplitude changes (code pull-in, AGC) out of the noise estimate. For Gaussian
+noise of σ per component the mean step is 2σ / sqrt(π), so
+C/N0 = 2 m\ :sup:`2` / (π a\ :sup:`2` T).
+
+.. code-block:: text
+
+   first live dump after INIT:  m' = mag,  a' = mag >> 2
+   later dumps:                 m' = m + ((mag - m) >>> 4)
+                                a' = a + ((|mag - prev| - a) >>> 4)
+   every live dump:             prev' = mag
+
+   log2q(x) = 0 for x = 0, else 1024 * e + LOG2_TABLE[f]
+              e = index of the leading one of x
+              f = the 6 bits below the leading one (zero-filled when e < 6)
+              LOG2_TABLE[f] = round(1024 * log2(1 + f / 64))
+
+   cn0 = clamp((((log2q(m') - log2q(a')) * 1541) >>> 10) + OFS, 0, 65535)
+   OFS = 7178 while sub_dump = 1 (T = 1 ms), 4618 otherwise (T = 10 ms)
+
+``cn0`` is in 1/256 dB-Hz (1541 / 1024 is 20 log10(2) x 256 / 1024, and the
+offsets are -10 log10(π T / 2) x 256). It is within about 0.3 dB of the exact
+formula for m' and a' above 2^10. When a dump switches the channel to 10 ms
+dumps, the stored m, a and prev are rescaled for the next dump to
+``m' * 10``, ``(a' << 1) + a' + (a' >> 3) + (a' >> 5)`` (3.15625 a') and
+``mag * 10`` for ``prev``, each saturating at 2^36 - 1.
+
+Lock detectors
+--------------
+
+The PLL and FLL detectors judge running averages rather than single dumps,
+because a 1 ms discriminator is too noisy to tell a slowly slipping carrier
+from a locked one. Both averages are 16-bit values in the row, and
+``>>>`` is an arithmetic shift.
+
+.. code-block:: text
+
+   pll_avg' = pll_avg + ((|e_p| - pll_avg) >>> A)          every live dump
+   fll_avg' = fll_avg + ((e_f - fll_avg) >>> A)            live dumps with prev_valid
+   A = 4 while sub_dump = 1 (1 ms dumps), 1 otherwise (10 ms dumps)
+
+INIT sets ``pll_avg`` to 8192 (45 degrees, the mean of a free-running carrier)
+and ``fll_avg`` to 0. The short average on 10 ms dumps lets the detectors
+recover quickly from the transient of the switch, and those dumps are quiet
+enough not to need more.
+
+Each detector then has a count c from 0 to N, with N = ``lock_count`` (or 1
+when ``lock_count`` is 0). A good dump sets c to min(c + 1, N), a bad dump to
+max(c - 1, 0). The flag sets when c reaches N and clears when c reaches 0, and
+keeps its value in between.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Detector
+     - Good dump
+     - Updated on
+   * - PLL
+     - ``pll_avg' <= 4096`` (22.5 degrees)
+     - Every live dump
+   * - FLL
+     - ``|fll_avg'| <= 910`` (5 degrees per dump, 14 Hz at 1 ms)
+     - Live dumps with ``prev_valid``
+   * - Code
+     - ``cn0 >= cn0_lock_min`` (the new cn0)
+     - Every live dump
+
+Mode and loss of lock
+---------------------
+
+The state machine runs once per live dump, after the detectors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - State
+     - Condition (new detector flags)
+     - Result
+   * - ``TRACK_PULL_IN``
+     - PLL, FLL and code lock all set, and ``epoch`` = 1
+     - ``TRACK_LOCKED``, ``sub_dump`` = 0 in this update, ``prev_valid``
+       cleared, C/N0 filters rescaled, polarity set as below
+   * - ``TRACK_PULL_IN``
+     - Otherwise, when this is the 1,000th live dump since INIT
+     - ``TRACK_LOST``, loss event
+   * - ``TRACK_LOCKED``
+     - Code lock clear, or PLL lock and FLL lock both clear
+     - ``TRACK_LOST``, loss event
+   * - ``TRACK_LOST``
+     - Any
+     - Stays lost until the next INIT
+
+A locked channel whose PLL lock alone drops keeps tracking, so a carrier
+transient (such as the one after the switch to 10 ms) is reported in the
+flags without ending the track, as long as the frequency is held.
+
+The switch happens only on a dump whose interval closed at the code epoch, and
+its update applies D samples later, well before the next millisecond boundary,
+so the next interval is exactly 10 ms. A lost channel keeps running its loops
+in the mode it had (FLL terms off), keeps updating its detectors and keeps
+sending one update per dump. The loss event carries the channel and the dump's
+generation. ``loss_count`` counts loss events and ``loss_event_pulse`` is high
+for one cycle, the cycle after each is accepted on ``loss_events``.
+
+Polarity
+--------
+
+The polarity bit says that the Costas loop settled half a cycle off, so that
+the pilot prompt has the opposite sign to the one the signal definition gives.
+It changes in two places:
+
+* On the dump that switches a channel to ``TRACK_LOCKED``, it is set to the
+  sign bit of the PLL prompt's I value, inverted when the dump's ``sec_chip``
+  is 1 (secondary chip 0 counts as +1 and chip 1 as -1).
+* On every side-peak step it toggles. When both happen on one dump, the step
+  toggles the value set at the switch.
+
+The first rule resolves the half cycle only if the lane's secondary index is
+right, as after a start with a known secondary phase. Without that, the bit
+is arbitrary until secondary synchronization sets it. The update and record
+of the dump that changes the bit carry the new value, while that dump's own
+soft symbol uses the old one.
+
+Soft symbol
+-----------
+
+The soft symbol is the data prompt's in-phase value with polarity applied
+(negated when the polarity bit is 1). In 10 ms mode every dump with
+``epoch`` = 1 closes a symbol, and its value is that dump's data I. In pull-in
+the engine sums the sub-dumps' data I and counts them (saturating at 15). A
+sub-dump with ``epoch`` = 1 closes a symbol only if the count including it is
+exactly 10, and the sum and count restart at zero after every ``epoch`` = 1
+dump. The sum wraps at 32 bits. ``FLAG_SYMBOL`` marks a record that closes a
+symbol, and ``soft_symbol`` is 0 in every other record.
+
+Update
+------
+
+Every live dump gives one update, and no other item does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``lane``, ``slot``, ``gen``
+     - From the dump event
+   * - ``apply_sample``
+     - ``dump.sample + cfg.apply_delay`` (48-bit wrap)
+   * - ``carr_rate``, ``code_rate``
+     - New rates from the loops
+   * - ``subc_ofs``
+     - New subcarrier offset
+   * - ``sec_adjust``
+     - 0
+   * - ``sub_dump``
+     - 1 in pull-in, 0 from the switching dump on
+   * - ``status.cn0``
+     - New cn0
+   * - ``status.state``
+     - New state
+   * - ``status`` flags
+     - New PLL, FLL and code lock flags, ``sec_sync`` 0, polarity bit
+
+Tracking record
+---------------
+
+Every dump gives one record (``track_record_t`` packed into ``entry_t``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Live dump
+     - Stale dump
+   * - ``entry_type``
+     - ``ENTRY_TYPE_TRACK``
+     - same
+   * - ``channel``
+     - ``{lane, slot}`` zero-extended
+     - same
+   * - ``gen``, ``sample_hi``, ``sample_lo``, ``ms_idx``, ``sec_idx``,
+       ``sec_chip``, ``antenna``
+     - From the dump event
+     - same
+   * - ``seq_num`` and all reserved fields
+     - 0
+     - 0
+   * - ``flags``
+     - ``FLAG_POLARITY``, ``FLAG_PLL_LOCK``, ``FLAG_FLL_LOCK``,
+       ``FLAG_CODE_LOCK`` as in the update, ``FLAG_SEC_SYNC`` 0,
+       ``FLAG_EPOCH`` = ``epoch``, ``FLAG_SYMBOL`` as above
+     - ``FLAG_DISCARDED`` and ``FLAG_EPOCH`` = ``epoch`` only
+   * - ``track_state``
+     - New state, zero-extended
+     - 0 (``TRACK_IDLE``)
+   * - ``pilot_i``, ``pilot_q``
+     - The PLL prompt tap as dumped (no polarity)
+     - same
+   * - ``data_i``, ``data_q``
+     - ``TAP_DATA_P`` as dumped
+     - same
+   * - ``soft_symbol``
+     - As above
+     - 0
+   * - ``pll_disc``, ``fll_disc``, ``dll_disc``, ``sll_disc``
+     - As above
+     - 0
+   * - ``cn0``, ``carr_rate``, ``code_rate``, ``subc_ofs``
+     - As in the update
+     - 0
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``item_count``
+     - Items accepted (dumps and loop commands), wrapping
+   * - ``max_latency``
+     - Largest number of cycles from a dump's acceptance cycle to the cycle its
+       update is accepted on ``loop_update``, saturating at 65,535
+   * - ``loss_count``
+     - Loss events accepted, wrapping
+   * - ``discard_count``
+     - Stale dumps, wrapping
+
+Items not built
+---------------
+
+The following parts of the loop engine are not built in this release:
+
+* Secondary-code synchronization, the four-quadrant PLL, the secondary-code
+  wipe and coherent sums of 20 to 100 ms. ``coherent_epochs`` is not used,
+  ``sec_adjust`` is 0 and ``sec_sync`` stays clear.
+* Polarity from secondary synchronization. Until then the bit is right only
+  when the lane's secondary index is right at lock.
+* ``reacquire`` is not used by the engine, because the channel manager decides
+  what a loss event leads to.
+
+Assertions
+----------
+
+The bound checker (``kg_loop_engine_chk``) asserts the following:
+
+* ``valid`` and payload of every output hold until ``ready``.
+* Inputs are accepted only at beat starts, at most one per beat.
+* ``dump_rd.rvalid`` comes ``DUMP_RD_LATENCY`` cycles after ``req``.
+* Each accepted dump gives exactly one record and, if live, one update, in
+  acceptance order. The checker keeps its own generation table from the
+  accepted INIT and STOP commands to decide which dumps are live, and checks
+  ``FLAG_DISCARDED``, ``gen``, ``sample`` and ``apply_sample``.
+* Every dump's record and update leave within 384 cycles of its acceptance,
+  unless an output was held by ``ready`` since the queue was last empty.
+* Every update's ``apply_sample`` is later than the current ``sample_n`` when
+  it leaves, once a ``slot_start`` has been seen (the budget is met).
+* The divider results arrive in phases 11 and 13 of a beat.
+* No output is valid in the cycle after a reset cycle.

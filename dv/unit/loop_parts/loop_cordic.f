@@ -1,0 +1,2 @@
+-f rtl/loop/kg_loop.f
+dv/unit/loop_parts/tb_loop_cordic.sv

@@ -1,0 +1,115 @@
+// Pipelined vectoring CORDIC
+
+module kg_loop_cordic #(
+    parameter  int IN_W    = 32,
+    parameter  int TAG_W   = 2,
+    localparam int ANGLE_W = 16,
+    localparam int MAG_W = IN_W + 2,
+    localparam int FINE_W = IN_W + 8
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      enable,
+    input  logic                      in_valid,
+    input  logic        [  TAG_W-1:0] in_tag,
+    input  logic signed [   IN_W-1:0] in_i,
+    input  logic signed [   IN_W-1:0] in_q,
+    output logic                      out_valid,
+    output logic        [  TAG_W-1:0] out_tag,
+    output logic        [ANGLE_W-1:0] out_angle,
+    output logic        [  MAG_W-1:0] out_mag,
+    output logic        [ FINE_W-1:0] out_mag_fine
+);
+
+  localparam int ITERATIONS = 18;
+  localparam int GUARD_W = 6;
+  localparam int XY_W = IN_W + GUARD_W + 4;
+  localparam int Z_W = 20;
+
+  // Arctangent of 2^-i in 2^-20 cycle
+  localparam logic [Z_W-1:0] ATAN_TABLE[ITERATIONS] = '{
+      20'd131072,
+      20'd77376,
+      20'd40884,
+      20'd20753,
+      20'd10417,
+      20'd5213,
+      20'd2607,
+      20'd1304,
+      20'd652,
+      20'd326,
+      20'd163,
+      20'd81,
+      20'd41,
+      20'd20,
+      20'd10,
+      20'd5,
+      20'd3,
+      20'd1
+  };
+
+  logic signed [XY_W-1:0] x[ITERATIONS+1];
+  logic signed [XY_W-1:0] y[ITERATIONS+1];
+  logic [Z_W-1:0] z[ITERATIONS+1];
+  logic [ITERATIONS+1:0] valid;
+  logic [TAG_W-1:0] tag[ITERATIONS+1];
+
+  // Track valid tokens
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= '0;
+    end else if (enable) begin
+      valid <= {valid[ITERATIONS:0], in_valid};
+    end
+  end
+
+  // Rotate the left half plane by half a cycle
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      tag[0] <= in_tag;
+      if (in_i < 0) begin
+        x[0] <= -(XY_W'(in_i) <<< GUARD_W);
+        y[0] <= -(XY_W'(in_q) <<< GUARD_W);
+        z[0] <= Z_W'(1) << (Z_W - 1);
+      end else begin
+        x[0] <= XY_W'(in_i) <<< GUARD_W;
+        y[0] <= XY_W'(in_q) <<< GUARD_W;
+        z[0] <= '0;
+      end
+    end
+  end
+
+  // Drive y to zero
+  for (genvar stage = 0; stage < ITERATIONS; stage++) begin : g_stage
+    always_ff @(posedge clk) begin
+      if (enable) begin
+        tag[stage+1] <= tag[stage];
+        if (y[stage] >= 0) begin
+          x[stage+1] <= x[stage] + (y[stage] >>> stage);
+          y[stage+1] <= y[stage] - (x[stage] >>> stage);
+          z[stage+1] <= z[stage] + ATAN_TABLE[stage];
+        end else begin
+          x[stage+1] <= x[stage] - (y[stage] >>> stage);
+          y[stage+1] <= y[stage] + (x[stage] >>> stage);
+          z[stage+1] <= z[stage] - ATAN_TABLE[stage];
+        end
+      end
+    end
+  end
+
+  // Round angle and drop guard bits
+  logic [ANGLE_W-1:0] angle_rounded;
+  assign angle_rounded = ANGLE_W'((z[ITERATIONS] + Z_W'(1 << (Z_W - ANGLE_W - 1))) >> (Z_W - ANGLE_W));
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      out_tag <= tag[ITERATIONS];
+      out_angle <= angle_rounded;
+      out_mag <= MAG_W'(x[ITERATIONS] >>> GUARD_W);
+      out_mag_fine <= FINE_W'(x[ITERATIONS]);
+    end
+  end
+
+  assign out_valid = valid[ITERATIONS+1];
+
+endmodule

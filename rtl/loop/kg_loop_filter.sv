@@ -1,0 +1,170 @@
+// Carrier and code loop filters
+
+module kg_loop_filter
+  import kg_pkg::*;
+#(
+    parameter  int ACC_W  = 56,
+    localparam int DISC_W = 16
+) (
+    input  logic                          clk,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Strobes are shared by every update module, and the filter needs only its own coefficients
+    input  logic        [           15:0] step,
+    input  loop_cfg_t                     cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic signed [     DISC_W-1:0] pll_disc,
+    input  logic signed [     DISC_W-1:0] fll_disc,
+    input  logic signed [     DISC_W-1:0] quotient,
+    input  logic                          fll_on,
+    input  logic                          long_dump,
+    input  logic signed [      ACC_W-1:0] acc_freq,
+    input  logic signed [      ACC_W-1:0] acc_accel,
+    input  logic        [CODE_RATE_W-1:0] code_base,
+    input  logic                          init,
+    input  logic signed [CARR_RATE_W-1:0] init_carr_rate,
+    input  logic        [CODE_RATE_W-1:0] init_code_rate,
+    output logic signed [      ACC_W-1:0] acc_freq_next,
+    output logic signed [      ACC_W-1:0] acc_accel_next,
+    output logic signed [CARR_RATE_W-1:0] carr_rate,
+    output logic        [CODE_RATE_W-1:0] code_rate,
+    output logic        [CODE_RATE_W-1:0] code_base_init
+);
+
+  localparam int PROD_W = DISC_W + COEF_W + 1;
+  localparam int FREQ_FRAC_W = 24;
+  localparam int ACCEL_SHIFT = 7;
+  localparam int PROP_SHIFT = 16;
+  localparam int FLL_SHIFT = 8;
+  localparam int DLL_SHIFT = 18;
+  localparam int AID_GAIN_W = 23;
+  localparam int AID_PART_W = 40;
+  localparam int AID_SUM_W = 56;
+  localparam int HALF_W = ACC_W / 2;
+
+  // round(2^32 / 1540), carrier to chip rate
+  localparam logic signed [AID_GAIN_W-1:0] AID_GAIN = 23'sd2788940;
+
+  logic signed [PROD_W-1:0] pll_prop;
+  logic signed [PROD_W-1:0] pll_freq;
+  logic signed [PROD_W-1:0] pll_accel;
+  logic signed [PROD_W-1:0] fll_freq;
+  logic signed [PROD_W-1:0] fll_accel;
+  logic signed [ACC_W-1:0] pll_freq_scaled;
+  logic signed [ACC_W-1:0] pll_accel_scaled;
+  logic signed [ACC_W-1:0] freq_step;
+  logic signed [ACC_W-1:0] accel_step;
+  logic signed [ACC_W-1:0] freq_partial;
+  logic signed [AID_PART_W-1:0] aid_high;
+  logic signed [AID_PART_W-1:0] aid_low;
+  logic signed [CODE_RATE_W-1:0] aid;
+  logic signed [PROD_W-1:0] dll_product;
+  logic signed [ACC_W-1:0] pll_freq_wide;
+  logic signed [ACC_W-1:0] pll_accel_wide;
+  logic signed [ACC_W-1:0] fll_freq_wide;
+  logic signed [ACC_W-1:0] fll_accel_wide;
+  logic signed [AID_SUM_W-1:0] aid_sum;
+  logic [HALF_W:0] accel_low;
+  logic [HALF_W:0] freq_low;
+  logic [HALF_W:0] freq_total_low;
+  logic signed [ACC_W-1:0] accel_into_freq;
+  logic signed [CARR_RATE_W-1:0] aid_rate;
+
+  assign pll_freq_wide   = ACC_W'(pll_freq);
+  assign pll_accel_wide  = ACC_W'(pll_accel);
+  assign fll_freq_wide   = ACC_W'(fll_freq);
+  assign fll_accel_wide  = ACC_W'(fll_accel);
+  assign aid_sum         = (AID_SUM_W'(aid_high) <<< 16) + AID_SUM_W'(aid_low);
+  assign aid_rate        = init ? init_carr_rate : carr_rate;
+  assign accel_into_freq = acc_accel_next >>> ACCEL_SHIFT;
+
+  always_ff @(posedge clk) begin
+    // Multiply PLL error
+    if (step[3]) begin
+      pll_prop  <= pll_disc * $signed({1'b0, cfg.pll_k1});
+      pll_freq  <= pll_disc * $signed({1'b0, cfg.pll_k2});
+      pll_accel <= pll_disc * $signed({1'b0, cfg.pll_k3});
+    end
+
+    // Multiply FLL error and scale for 10 ms dumps
+    if (step[4]) begin
+      if (fll_on) begin
+        fll_freq  <= fll_disc * $signed({1'b0, cfg.fll_k1});
+        fll_accel <= fll_disc * $signed({1'b0, cfg.fll_k2});
+      end else begin
+        fll_freq  <= '0;
+        fll_accel <= '0;
+      end
+      if (long_dump) begin
+        pll_freq_scaled  <= (pll_freq_wide <<< 3) + (pll_freq_wide <<< 1);
+        pll_accel_scaled <= (pll_accel_wide <<< 6) + (pll_accel_wide <<< 5) + (pll_accel_wide <<< 2);
+      end else begin
+        pll_freq_scaled  <= pll_freq_wide;
+        pll_accel_scaled <= pll_accel_wide;
+      end
+    end
+
+    // Sum the integrator inputs
+    if (step[5]) begin
+      freq_step  <= pll_freq_scaled + (fll_freq_wide <<< FLL_SHIFT);
+      accel_step <= pll_accel_scaled + (fll_accel_wide <<< FLL_SHIFT);
+    end
+
+    // Integrate acceleration, low half then high half
+    if (step[6]) begin
+      accel_low <= {1'b0, acc_accel[HALF_W-1:0]} + {1'b0, accel_step[HALF_W-1:0]};
+      freq_low  <= {1'b0, acc_freq[HALF_W-1:0]} + {1'b0, freq_step[HALF_W-1:0]};
+    end
+
+    if (step[7]) begin
+      acc_accel_next <= {
+        acc_accel[ACC_W-1:HALF_W] + accel_step[ACC_W-1:HALF_W] + HALF_W'(accel_low[HALF_W]), accel_low[HALF_W-1:0]
+      };
+      freq_partial <= {
+        acc_freq[ACC_W-1:HALF_W] + freq_step[ACC_W-1:HALF_W] + HALF_W'(freq_low[HALF_W]), freq_low[HALF_W-1:0]
+      };
+    end
+
+    // Integrate frequency in two halves
+    if (step[8]) begin
+      freq_total_low <= {1'b0, freq_partial[HALF_W-1:0]} + {1'b0, accel_into_freq[HALF_W-1:0]};
+    end
+
+    if (step[9]) begin
+      acc_freq_next <= {
+        freq_partial[ACC_W-1:HALF_W] + accel_into_freq[ACC_W-1:HALF_W] + HALF_W'(freq_total_low[HALF_W]),
+        freq_total_low[HALF_W-1:0]
+      };
+    end
+
+    // Add the proportional path
+    if (step[10]) begin
+      carr_rate <= CARR_RATE_W'(acc_freq_next >>> FREQ_FRAC_W) + CARR_RATE_W'(pll_prop >>> PROP_SHIFT);
+    end
+
+    // Carrier aiding in two halves
+    if (step[11]) begin
+      aid_high <= AID_PART_W'($signed(aid_rate[31:16])) * AID_GAIN;
+      aid_low  <= AID_PART_W'($signed({1'b0, aid_rate[15:0]})) * AID_GAIN;
+    end
+
+    if (step[12]) begin
+      aid <= CODE_RATE_W'(aid_sum >>> 32);
+    end
+
+    // Code rate of a new channel
+    if (step[13]) begin
+      code_base_init <= init_code_rate - CODE_RATE_W'(aid);
+    end
+
+    // Multiply DLL error as the divider delivers it
+    if (step[13]) begin
+      dll_product <= quotient * $signed({1'b0, cfg.dll_k1});
+    end
+
+    // Form the code rate
+    if (step[14]) begin
+      code_rate <= code_base + CODE_RATE_W'(aid) + CODE_RATE_W'(dll_product >>> DLL_SHIFT);
+    end
+  end
+
+endmodule
