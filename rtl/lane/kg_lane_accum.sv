@@ -1,0 +1,77 @@
+// Tap accumulators and dump slots
+
+module kg_lane_accum
+  import kg_pkg::*;
+  import kg_build_pkg::*;
+#(
+    parameter int PRODUCT_W = 15
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  lane_t                       lane,
+    input  logic                        in_valid,
+    input  slot_t                       in_slot,
+    input  logic                        in_active,
+    input  logic                        in_add,
+    input  logic                        in_restart,
+    input  logic                        in_last,
+    input  logic signed [PRODUCT_W-1:0] in_i       [NUM_TAPS],
+    input  logic signed [PRODUCT_W-1:0] in_q       [NUM_TAPS],
+    input  dump_event_t                 in_event,
+    output logic                        event_valid,
+    output dump_event_t                 event_data,
+    output logic                        sample_done,
+    input  logic                        read_req,
+    input  slot_t                       read_slot,
+    output dump_taps_t                  read_taps
+);
+
+  dump_taps_t acc_q      [CHANNELS_PER_LANE];
+  dump_taps_t dump_q     [CHANNELS_PER_LANE];
+  // Unread flags are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       unread_q   [CHANNELS_PER_LANE];
+  /* verilator lint_on UNUSEDSIGNAL */
+  dump_taps_t sum;
+  logic       write_dump;
+
+  // Add the products
+  always_comb begin
+    for (int t = 0; t < NUM_TAPS; t++) begin
+      sum[t].i = (in_restart ? '0 : acc_q[in_slot][t].i) + (in_add ? TAP_W'(in_i[t]) : '0);
+      sum[t].q = (in_restart ? '0 : acc_q[in_slot][t].q) + (in_add ? TAP_W'(in_q[t]) : '0);
+    end
+  end
+
+  assign write_dump = in_valid && in_active && in_last;
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_active) acc_q[in_slot] <= in_last ? '0 : sum;
+    if (write_dump) dump_q[in_slot] <= sum;
+  end
+
+  // Track unread dump slots
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < CHANNELS_PER_LANE; k++) unread_q[k] <= 1'b0;
+    end else begin
+      if (read_req) unread_q[read_slot] <= 1'b0;
+      if (write_dump) unread_q[in_slot] <= 1'b1;
+    end
+  end
+
+  // Push the dump event
+  always_comb begin
+    event_valid     = write_dump;
+    event_data      = in_event;
+    event_data.lane = lane;
+  end
+
+  assign sample_done = in_valid && (in_slot == SLOT_W'(CHANNELS_PER_LANE - 1));
+
+  // Read a dump slot
+  always_ff @(posedge clk) begin
+    if (read_req) read_taps <= dump_q[read_slot];
+  end
+
+endmodule
