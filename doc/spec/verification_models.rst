@@ -1,0 +1,156 @@
+Top-level verification models
+=============================
+
+The top-level testbench drives either top through a wrapper (``kg_tb_dut``) that gives both builds the same ports,
+and builds everything it checks from the specification and from its own signal model. The environment
+(``kg_tb_env``) holds the clocks, the antenna sources, an AXI4 memory slave, an AXI4-Lite host, a time-mark source,
+a ring monitor and the reference models. A test calls its tasks and reads its counters. Every expected value comes
+from these models, never from the design.
+
+Signal generator
+----------------
+
+``kg_b1c_generator`` sums any number of ``kg_b1c_satellite`` signals and adds noise. Each satellite follows the
+signal equation of "Analysis on BDS B1C Signal Interface" (section on the B1C signal characteristics), with power
+1/4 for the data BOC(1,1), 29/44 for the pilot BOC(1,1) in quadrature and 1/11 for the pilot BOC(6,1) in phase:
+
+.. code-block:: text
+
+   s = 1/2 D Cd sc11 + sqrt(1/11) Cp Cs sc61 + j sqrt(29/44) Cp Cs sc11
+
+The baseband is rotated by the carrier phase, so a positive Doppler advances the phase. The ranging codes are built
+by the model's own Legendre computation, C(n; w, p) = W((n + p - 1) mod N; w) with W(k) = L(k) xor L(k + w), for
+host-chosen (w, p) of the data, pilot and secondary codes. Chip 0 maps to +1 and chip 1 to -1. The code phase is
+carrier-aided: the chip rate is 1.023 MHz plus the Doppler divided by 1,540. Each 10 ms primary period carries one
+secondary chip and one data symbol, drawn from a hash of the satellite's seed and the period number, so any symbol
+can be looked up later.
+
+Noise is complex Gaussian with one-sided density 1, so a satellite of C/N0 = x dB-Hz has amplitude
+sqrt(10^(x/10)) and the noise has RMS sqrt(fs/2) per rail. The lite build's real IF is sqrt(2) Re{s exp(j pi k/2)}
+plus real noise of the same RMS, which the front end's mix by n mod 4 returns to baseband. Antenna 1 can be given a
+delay and an offset of its sampling instant.
+
+``truth(satellite, antenna, k)`` returns, for sample k of an antenna, the code phase (chip, fraction, millisecond,
+secondary index and chip), the data symbol, the carrier phase in cycles, the Doppler and the code rate.
+
+Front-end model
+---------------
+
+``kg_antenna_source`` makes each antenna's sample clock and quantized samples, and keeps the last 2^20 samples with
+their index so a test can compare what the design delivered with what was sent.
+
+The core clock runs at a period of 3,056 ps in the testbench. Each antenna clock has exactly 8 (survey) or 20 (lite)
+core periods, with a random phase drawn from the seed and a random jitter of up to 150 ps on every rising edge that
+never accumulates, so the clocks stay frequency-locked.
+
+==================  ===============================================================================
+Item                Model
+==================  ===============================================================================
+survey quantizer    4-bit two's-complement code c for the odd level 2c + 1, c = clamp(floor(x/2),
+                    -8, 7), with the noise at 6 levels RMS per rail at the nominal gain
+lite quantizer      {sign, magnitude}, sign set for negative input, magnitude set for abs(x) >= 2
+                    (level 3), with the noise at 2 levels RMS at the nominal gain
+gain response       gain in dB is 0.5 x (code - 32), so code 32 is nominal. The applied gain moves
+                    toward the target by 1/64 of the difference per sample (a one-pole response)
+==================  ===============================================================================
+
+Bus models
+----------
+
+``kg_axi_mem_slave`` accepts write bursts into a sparse memory. It can stall AW and W at random with set
+probabilities (a W probability of 0.5 is the 50% backpressure mode), delay B responses, and answer a chosen burst or
+a random fraction with an error. It checks the master's rules with assertions: AW and W held until ready, INCR
+bursts of 16-byte beats, at most 16 beats, no 4 KB crossing, ``wlast`` on the last beat, ``awcache`` 0011 and
+``awprot`` 000, and no valid during reset. It is reset by the core reset.
+
+``kg_axil_host`` reads and writes registers by name. The names and field positions come from
+``sw/include/kg_b1c_regs.h`` through a small DPI-C file (``dv/models/kg_regs_dpi.c``), so the header is exercised.
+An access can be offered in the same cycle as the release of the core reset, and an access cut by a core reset is
+abandoned, because no response is owed across it.
+
+``kg_time_mark_source`` raises the lite time-mark input at a chosen time and keeps the rise times.
+
+Reference model
+---------------
+
+``kg_channel_model`` keeps, for each channel, the host's START (reference sample, code phase, carrier rate, codes
+and spacings) and the list of loop updates read from the channel's tracking records, each applied at the record's
+sample plus the apply delay. From these it gives, bit for bit:
+
+* the code phase at any sample, as the reference phase plus the sum of the code rates in force, split into chip,
+  fraction, millisecond and secondary index;
+* the carrier phase {cycles, phase} as the sum of the carrier rates from the start sample. The start sample is
+  solved once from the first measurement record and must lie in the window that the commit allows;
+* the rates and the status in force at any sample;
+* the sample of the next dump, which is the first sample after a millisecond boundary (pull-in) or a code epoch
+  (10 ms mode).
+
+``kg_tap_model`` repeats the lane's arithmetic (carrier table, chips, subcarriers and the seven taps) on the samples
+that were sent, so the prompt taps of every tracking record are checked exactly.
+
+The ring monitor takes every burst from the memory slave, checks the ring index and sequence number of each entry,
+and hands the entries to the checks. Each tracking record must be the next predicted dump of its channel, with the
+labels of the closed interval and the taps of the interval, in (sample, channel) order across the ring. Each
+measurement record must equal the model at its epoch. The raw capture is checked sample for sample against the
+samples sent, and the decimated source against the decimator's taps and thresholds.
+
+Floating-point model
+--------------------
+
+``dv/py/kg_b1c_model.py`` (run with ``make py-model``) correlates 1 ms dumps of the same signal model with the lane's
+integer replica in NumPy and reports the mean and deviation of the PLL prompt and the effective C/N0 for each build.
+It also gives the jitter bounds used by the targets: the linearized Costas PLL jitter
+sigma^2 = Bn/(C/N0) (1 + 1/(2 T C/N0)) and the jitter of a floating-point first-order DLL with the normalized
+early-minus-late envelope discriminator on the BOC(1,1) correlation, each times 1.3.
+
+Tests
+-----
+
+====================  ======================================================================================
+Test                  What it checks
+====================  ======================================================================================
+``top_smoke``         a read in the first cycle after reset, identity registers, an unmapped address, the code
+                      generator's ready flag and interrupt, the sample counter rate, and in lite the time mark
+                      and the 1PPS period and width
+``top_track``         three channels started by the host (two on satellites, one placed so that a code epoch
+                      falls on a measurement sample), the start against the generator's true code phase, every
+                      dump record, its labels and taps, every measurement record, and the status counters
+``top_raw``           FIFO and decimated raw capture of every antenna, a continuous capture ended by the host,
+                      the gain loop against the quantizer's gain response, and an error response that halts
+                      the raw ring and a restart
+``top_reset``         antenna 0, antenna 1 and core resets (one cycle and 40 cycles, with bursts in flight) in
+                      mid-traffic, an access right after each, no stale sample, realignment counts and events
+``top_random_init``   the same checks started from a random initial state
+``top_lock``          (long) pull-in to ``TRACK_LOCKED``, soft-symbol signs against the generator's symbols once
+                      polarity is taken from the pilot prompt and the true secondary chip
+``top_sustained``     (long) every channel for 30 ms with 50% write backpressure: no drop, no late update, no
+                      overflow, worst loop latency and every record in order
+====================  ======================================================================================
+
+Running the tests
+-----------------
+
+``dv/tb/tests.mk`` registers the tests. ``make test`` runs the first five in both builds under both simulators, and
+``make test-long`` runs ``top_lock`` and ``top_sustained``. Verilator runs every test from a random initial state.
+The team simulator does so for ``top_random_init`` when the make include maps its ``RANDOM_INIT`` setting (the
+module name ``kg_tb_dut``) to the simulator's two-state random start. A test takes ``+seed_name=WORD``, and
+``top_lock`` also takes ``+max_ms=N``.
+
+Simulation rate
+---------------
+
+The figures below are core cycles per second for the full survey top with three active channels, from the
+``top_track`` run (2.5 ms of sample time, 834,000 core cycles, testbench models and checks included). Each was
+measured by running the test's file list with the simulator settings of ``make test-top_track`` under
+``/usr/bin/time``, on the 8-core project machine while other jobs were running, so they are lower bounds.
+
+============================  ======================  ==========================================
+Simulator                     Cycles per second       Time for 834,000 cycles
+============================  ======================  ==========================================
+the team simulator            about 28,000            29.7 s of CPU time, compile included
+Verilator (``-O1``)           at least 17,500         47.5 s elapsed, compile excluded
+============================  ======================  ==========================================
+
+At these rates a CI run of ``top_track`` takes under a minute of simulation in either simulator. The 30 ms
+sustained run with all 48 channels (9.8 million cycles) took about 10 minutes in the team simulator, so it stays in
+``make test-long``.
