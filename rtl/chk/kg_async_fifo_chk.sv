@@ -33,24 +33,26 @@ module kg_async_fifo_chk #(
 
   // Hold pointers at zero through a flush
   a_wr_flush_zero :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_busy |=> wr_pointer == '0);
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_rst_n && wr_busy |=> wr_pointer == '0);
 
   a_rd_flush_zero :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_busy |=> rd_pointer == '0);
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_rst_n && rd_busy |=> rd_pointer == '0);
 
   // Hold a request until it is acknowledged
   a_wr_request_held :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_request && !wr_peer_acknowledge |=> wr_request);
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_rst_n && wr_request && !wr_peer_acknowledge |=> wr_request);
 
   a_rd_request_held :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_request && !rd_peer_acknowledge |=> rd_request);
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_rst_n && rd_request && !rd_peer_acknowledge |=> rd_request);
 
   a_rd_flush_request :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_flush |=> rd_request);
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_rst_n && rd_flush |=> rd_request);
 
   // Never write a full FIFO or pop an empty one
   a_no_write_full :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_full && !wr_busy |=> $stable(wr_pointer));
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_rst_n && wr_full && !wr_busy |=> $stable(
+      wr_pointer
+  ));
 
   a_no_pop_empty :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_pop |-> rd_level != '0);

@@ -48,7 +48,7 @@ module kg_codegen_chk
 
   // Filled stores stay filled until reset
   a_ready_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) ready |=> ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ready |=> ready);
 
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_client
 

@@ -118,7 +118,7 @@ module kg_codegen_fetch_chk
 
   // Store port handshake
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_req && !rd_gnt |=> rd_req && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && rd_req && !rd_gnt |=> rd_req && $stable(
       rd_store
   ) && $stable(
       rd_addr

@@ -31,6 +31,10 @@ module kg_dma_ring_chk #(
 
   // Count drops upward while running
   a_drops_monotonic :
-  assert property (@(posedge clk) disable iff (!rst_n) running && $past(running) |-> drop_count >= $past(drop_count));
+  assert property (@(posedge clk) disable iff (!rst_n) running && $past(
+      running
+  ) |-> drop_count >= $past(
+      drop_count
+  ));
 
 endmodule

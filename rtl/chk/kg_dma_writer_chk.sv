@@ -26,14 +26,14 @@ module kg_dma_writer_chk #(
 
   // Hold the address and data channels
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> !rst_n || (awvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && awvalid && !awready |=> !rst_n || (awvalid && $stable(
       awaddr
   ) && $stable(
       awlen
   )));
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> !rst_n || (wvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && wvalid && !wready |=> !rst_n || (wvalid && $stable(
       wdata
   ) && $stable(
       wstrb

@@ -52,7 +52,7 @@ module kg_frontend_chk
 
   if (NUM_ANTENNAS > 1) begin : g_pairing
     a_flush_unpairs :
-    assert property (@(posedge clk) disable iff (!rst_n) fifo_busy[1] |=> !paired[1]);
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && fifo_busy[1] |=> !paired[1]);
 
     a_follow_antenna_0 :
     assert property (@(posedge clk) disable iff (!rst_n) fifo_busy[0] |-> fifo_flush[1]);

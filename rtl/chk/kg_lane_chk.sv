@@ -21,7 +21,7 @@ module kg_lane_chk
 
   // Hold an offered dump event until it is taken
   a_event_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) events_valid && !events_ready |=> events_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && events_valid && !events_ready |=> events_valid && $stable(
       events_data
   ));
 

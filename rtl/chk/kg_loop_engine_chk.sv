@@ -125,10 +125,22 @@ module kg_loop_engine_chk
       cycle <= cycle + 1'b1;
       if (slot_start) time_running <= 1'b1;
       if (dump_take) begin
-        record_queue[record_tail[INDEX_W-1:0]] <= '{dump_channel, dump_data.gen, dump_data.sample, dump_live, cycle};
+        record_queue[record_tail[INDEX_W-1:0]] <= '{
+            dump_channel,
+            dump_data.gen,
+            dump_data.sample,
+            dump_live,
+            cycle
+        };
         record_tail <= record_tail + 1'b1;
         if (dump_live) begin
-          update_queue[update_tail[INDEX_W-1:0]] <= '{dump_channel, dump_data.gen, dump_data.sample, 1'b1, cycle};
+          update_queue[update_tail[INDEX_W-1:0]] <= '{
+              dump_channel,
+              dump_data.gen,
+              dump_data.sample,
+              1'b1,
+              cycle
+          };
           update_tail <= update_tail + 1'b1;
         end
       end
@@ -152,14 +164,16 @@ module kg_loop_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(dump_take && cmd_take));
 
   a_take_interval :
-  assert property (@(posedge clk) disable iff (!rst_n) any_take |=> !any_take [* (BEAT - 1)]);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && any_take |=> !any_take [* (BEAT - 1)]);
 
   // Dump slot read latency
   a_read_latency :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req |-> ##DUMP_RD_LATENCY rd_rvalid);
 
   a_read_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_rvalid |-> $past(rd_req, DUMP_RD_LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rvalid |-> $past(
+      rd_req, DUMP_RD_LATENCY
+  ));
 
   // Divider results land in their fixed phases
   a_divide_phase :
@@ -168,17 +182,19 @@ module kg_loop_engine_chk
 
   // Hold outputs until taken
   a_update_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) update_valid && !update_ready |=> update_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && update_valid && !update_ready |=> update_valid && $stable(
       {update_lane, update_slot, update_gen, update_apply_sample, update_payload}
   ));
 
   a_record_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) record_valid && !record_ready |=> record_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && record_valid && !record_ready |=> record_valid && $stable(
       record_data
   ));
 
   a_loss_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) loss_valid && !loss_ready |=> loss_valid && $stable(loss_data));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && loss_valid && !loss_ready |=> loss_valid && $stable(
+      loss_data
+  ));
 
   // Nothing leaves without a dump behind it
   a_record_expected :

@@ -37,7 +37,7 @@ module kg_meas_latch_chk #(
 
   // Hold a record until taken
   a_record_held :
-  assert property (@(posedge clk) disable iff (!rst_n) records_valid && !records_ready |=> records_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && records_valid && !records_ready |=> records_valid && $stable(
       records_data
   ));
 

@@ -37,7 +37,7 @@ module kg_mgr_chk
 
   // Hold outputs until taken
   a_lane_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_valid && !lane_ready |=> lane_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && lane_valid && !lane_ready |=> lane_valid && $stable(
       lane_gen
   ) && $stable(
       lane_apply_sample
@@ -46,7 +46,9 @@ module kg_mgr_chk
   ));
 
   a_loop_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) loop_valid && !loop_ready |=> loop_valid && $stable(loop_data));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && loop_valid && !loop_ready |=> loop_valid && $stable(
+      loop_data
+  ));
 
   // Refuse transfers in reset
   a_host_reset :

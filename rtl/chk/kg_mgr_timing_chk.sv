@@ -10,7 +10,7 @@ module kg_mgr_timing_chk (
 
   // Output low while disabled
   a_pps_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) !pps_enable |=> !pps_out);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !pps_enable |=> !pps_out);
 
   // Output low in reset
   a_pps_reset :

@@ -27,17 +27,21 @@ module kg_regfile_chk
 
   // Hold responses until taken
   a_b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(bresp));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && bvalid && !bready |=> bvalid && $stable(
+      bresp
+  ));
 
   a_r_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && rvalid && !rready |=> rvalid && $stable(
       rdata
   ) && $stable(
       rresp
   ));
 
   a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd_data));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd_data
+  ));
 
   // Refuse transfers in reset and answer nothing after it
   a_ready_reset :
@@ -49,7 +53,9 @@ module kg_regfile_chk
 
   // No event is lost
   a_event_sets :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (($past(irq_events) & ~irq_status) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && 1'b1 |=> (($past(
+      irq_events
+  ) & ~irq_status) == '0));
 
   c_refuse :
   cover property (@(posedge clk) disable iff (!rst_n) commit_refuse);
