@@ -80,7 +80,8 @@ module kg_axil_host
     rready  <= 1'b0;
   endtask
 
-  // Write a word; drive from the current time so a call at a clock edge offers in the next cycle
+  // Write a word; the slave's outputs are looked at mid-cycle, where they are stable, so the
+  // handshake is seen the same way by every simulator
   task automatic write_addr(int address, logic [31:0] data, output logic [1:0] resp, input logic [3:0] strobe = 4'hF);
     int waited = 0;
     bit address_done = 1'b0;
@@ -94,24 +95,29 @@ module kg_axil_host
     bready  <= 1'b1;
     resp = 2'bxx;
     while (!(address_done && data_done)) begin
-      @(posedge clk);
+      bit address_taken;
+      bit data_taken;
+      @(negedge clk);
       if (!rst_n) begin
         abandon();
         busy = 1'b0;
         return;
       end
-      if (awvalid && awready) begin
+      address_taken = awvalid && awready;
+      data_taken = wvalid && wready;
+      @(posedge clk);
+      if (address_taken) begin
         address_done = 1'b1;
         awvalid <= 1'b0;
       end
-      if (wvalid && wready) begin
+      if (data_taken) begin
         data_done = 1'b1;
         wvalid <= 1'b0;
       end
       if (++waited > timeout_cycles) $fatal(1, "axil host: write to %h not accepted", address);
     end
     do begin
-      @(posedge clk);
+      @(negedge clk);
       if (!rst_n) begin
         abandon();
         busy = 1'b0;
@@ -120,6 +126,7 @@ module kg_axil_host
       if (++waited > timeout_cycles) $fatal(1, "axil host: no write response from %h", address);
     end while (!bvalid);
     resp = bresp;
+    @(posedge clk);
     bready <= 1'b0;
     writes++;
     busy = 1'b0;
@@ -134,7 +141,7 @@ module kg_axil_host
     data = 'x;
     resp = 2'bxx;
     do begin
-      @(posedge clk);
+      @(negedge clk);
       if (!rst_n) begin
         abandon();
         busy = 1'b0;
@@ -142,9 +149,10 @@ module kg_axil_host
       end
       if (++waited > timeout_cycles) $fatal(1, "axil host: read of %h not accepted", address);
     end while (!arready);
+    @(posedge clk);
     arvalid <= 1'b0;
     do begin
-      @(posedge clk);
+      @(negedge clk);
       if (!rst_n) begin
         abandon();
         busy = 1'b0;
@@ -154,6 +162,7 @@ module kg_axil_host
     end while (!rvalid);
     data = rdata;
     resp = rresp;
+    @(posedge clk);
     rready <= 1'b0;
     reads++;
     busy = 1'b0;
