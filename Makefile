@@ -31,7 +31,7 @@ ci:
 	@$(MAKE) --no-print-directory mutants
 
 list-tests:
-	@$(foreach t,$(TESTS),echo "$(t) builds=$($(t)_BUILDS) seeds=$($(t)_SEEDS)$(if $($(t)_LONG), long)$(if $($(t)_KNOWN), known-issue);")
+	@$(foreach t,$(TESTS),echo "$(t) builds=$($(t)_BUILDS) seeds=$($(t)_SEEDS)$(if $($(t)_LONG), long)$(if $($(t)_KNOWN), known-issue)";)
 
 $(OUT)/runs/%.result:
 	@mkdir -p $(@D)
