@@ -64,7 +64,7 @@ module kg_codegen_chk
     // A client holds its request until the grant
     a_request_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        client_req[client] && !client_gnt[client] |=> client_req[client] &&
+        rst_n && client_req[client] && !client_gnt[client] |=> client_req[client] &&
         $stable(
         client_store[client]
     ) && $stable(

@@ -38,7 +38,7 @@ module kg_lane_nco_chk
   // Visit the eight slots in order
   a_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_valid && seq_slot != SLOT_W'(CHANNELS_PER_LANE - 1) |=> seq_valid && seq_slot == $past(
+      rst_n && seq_valid && seq_slot != SLOT_W'(CHANNELS_PER_LANE - 1) |=> seq_valid && seq_slot == $past(
       seq_slot
   ) + 1'b1);
 
