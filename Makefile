@@ -48,7 +48,9 @@ define summarize
 	  test_name=$${r%%.*}; \
 	  case "$$line" in \
 	    PASS*) pass=$$((pass+1)) ;; \
-	    *) if grep -qx "$$test_name" $(OUT)/known.txt 2>/dev/null; then known=$$((known+1)); echo "KNOWN ISSUE $$r"; \
+	    *) simulator=$${r##*.}; \
+	       if grep -qx -e "$$test_name" -e "$$test_name.$$simulator" $(OUT)/known.txt 2>/dev/null; then \
+	         known=$$((known+1)); echo "KNOWN ISSUE $$r"; \
 	       else fail=$$((fail+1)); echo "FAILED $$r"; fi ;; \
 	  esac; \
 	done; \
@@ -59,7 +61,8 @@ endef
 
 $(OUT)/known.txt: FORCE
 	@mkdir -p $(@D)
-	@printf '%s\n' $(foreach t,$(TESTS),$(if $($(t)_KNOWN),$(t))) > $@
+	@printf '%s\n' $(foreach t,$(TESTS),$(if $($(t)_KNOWN),$(t)) \
+	  $(foreach m,$(SIMULATORS),$(if $($(t)_KNOWN_$(m)),$(t).$(m)))) > $@
 FORCE:
 
 test: $(OUT)/known.txt

@@ -5,6 +5,7 @@ set -u
 table=dv/mutants/mutants.tsv
 units=" $* "
 out=build/mutants
+time_limit=${MUTANT_TIME_LIMIT:-600}
 mkdir -p "$out"
 killed=0
 survived=0
@@ -30,7 +31,13 @@ old, new = os.environ["MUTANT_OLD"], os.environ["MUTANT_NEW"]
 lines[line - 1] = lines[line - 1].replace(old, new)
 open(path, "w").write("\n".join(lines))
 PY
-  (cd "$copy" && make --no-print-directory "test-$test_name" 'SIMULATORS=$(PRIMARY_SIMULATOR)' > mutant.log 2>&1)
+  # A run past the time limit is not a kill
+  (cd "$copy" && timeout "$time_limit" make --no-print-directory "test-$test_name" 'SIMULATORS=$(PRIMARY_SIMULATOR)' \
+    > mutant.log 2>&1)
+  if [ $? -eq 124 ]; then
+    echo "$id timed-out" > "$out/$id.verdict"
+    return
+  fi
   # Only a check or the cycle watchdog counts as a kill, never a build error
   if grep -Eq "^(ERROR|FATAL): " "$copy"/build/make/runs/*/log 2>/dev/null; then
     echo "$id killed" > "$out/$id.verdict"
@@ -48,13 +55,27 @@ while IFS=$'\t' read -r id unit file line kind operator old new test_name; do
 done < "$table"
 wait
 
+# Survivors listed in open.tsv are reported but do not fail the run
+known=0
 for verdict in "$out"/*.verdict; do
   [ -e "$verdict" ] || continue
-  cat "$verdict"
+  id=$(cut -d' ' -f1 "$verdict")
   case $(cut -d' ' -f2 "$verdict") in
-    killed) killed=$((killed + 1)) ;;
-    survived) survived=$((survived + 1)) ;;
+    killed)
+      killed=$((killed + 1))
+      cat "$verdict"
+      ;;
+    *)
+      if grep -q "^$id"$'\t' dv/mutants/open.tsv; then
+        known=$((known + 1))
+        echo "$(cat "$verdict") (listed in open.tsv)"
+      else
+        survived=$((survived + 1))
+        cat "$verdict"
+      fi
+      ;;
   esac
 done
+echo "mutants listed as open or waived: $known"
 echo "mutants: $killed passed, $survived failed"
 test "$survived" -eq 0
