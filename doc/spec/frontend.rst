@@ -19,26 +19,23 @@ phase, at exactly ``CYCLES_PER_SAMPLE`` core cycles per sample.
 Ports
 -----
 
-=====================  =========  ===========================================
-Port                   Direction  Meaning
-=====================  =========  ===========================================
-``clk``, ``rst_n``     in         Core clock and its synchronous reset
-``ant_clk[a]``         in         Sample clock of antenna ``a``
-``ant_rst_n[a]``       in         Reset of antenna ``a``, synchronous to
-                                  ``ant_clk[a]``
-``ant_sample[a]``      in         Raw sample code, taken on every rising edge
-                                  of ``ant_clk[a]`` while ``ant_rst_n[a]`` is
-                                  high
-``ant_gain[a]``        out        6-bit gain to the RF front end (core clock)
-``slot``               source     Sample slot bus (``kg_slot_if``)
-``raw``                source     Raw tap (``kg_raw_if``)
-``decim``              source     Decimated stream (``kg_decim_if``)
-``fe_cfg[a]``          in         Configuration per antenna (``fe_cfg_t``)
-``fe_status[a]``       out        Status per antenna (``fe_status_t``)
-``time_status``        out        Sample time (``time_status_t``)
-``sample_error_event`` out        One-cycle pulse per overflow or underrun
-``realign_event``      out        One-cycle pulse per realignment
-=====================  =========  ===========================================
+========================  ===========  =============================================
+Port                      Direction    Meaning
+========================  ===========  =============================================
+``clk``, ``rst_n``        in           Core clock and its synchronous reset
+``ant_clk[a]``            in           Sample clock of antenna ``a``
+``ant_rst_n[a]``          in           Reset of antenna ``a``, synchronous to ``ant_clk[a]``
+``ant_sample[a]``         in           Raw sample code, taken on every rising edge of ``ant_clk[a]`` while ``ant_rst_n[a]`` is high
+``ant_gain[a]``           out          6-bit gain to the RF front end (core clock)
+``slot``                  source       Sample slot bus (``kg_slot_if``)
+``raw``                   source       Raw tap (``kg_raw_if``)
+``decim``                 source       Decimated stream (``kg_decim_if``)
+``fe_cfg[a]``             in           Configuration per antenna (``fe_cfg_t``)
+``fe_status[a]``          out          Status per antenna (``fe_status_t``)
+``time_status``           out          Sample time (``time_status_t``)
+``sample_error_event``    out          One-cycle pulse per overflow or underrun
+``realign_event``         out          One-cycle pulse per realignment
+========================  ===========  =============================================
 
 Input formats
 -------------
@@ -211,7 +208,7 @@ Each slot's sample passes through the stages below in order. All arithmetic
 is integer, and ``>>>`` is an arithmetic shift right (floor).
 
 Decode and mix
-^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~
 
 The survey build decodes each rail to ``x = 2c + 1``. The lite build decodes
 the value ``v`` and mixes it to complex baseband with the phase ``m = n mod
@@ -227,7 +224,7 @@ the value ``v`` and mixes it to complex baseband with the phase ``m = n mod
 =====  ==============
 
 DC removal
-^^^^^^^^^^
+~~~~~~~~~~
 
 Each rail keeps a signed estimate ``d`` in units of 2^-16 (24 bits). For a
 present sample with input ``x``, the output and the next estimate are::
@@ -241,7 +238,7 @@ A core reset clears ``d``. ``fe_status.dc_i`` and ``dc_q`` are ``d >>> 8``,
 in units of 1/256 level.
 
 AGC
-^^^
+~~~
 
 The statistics use the DC-removed sample, before the blanker, so a burst of
 blanked samples still lowers the gain. A present sample is high when ``|I| >=
@@ -272,7 +269,7 @@ change of ``gain_override`` or ``gain_value`` reaches ``ant_gain`` one cycle
 later.
 
 Pulse blanking
-^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~
 
 When ``blank_enable`` is 1, a present sample with ``|I| > blank_threshold`` or
 ``|Q| > blank_threshold`` is replaced by zero on both rails and counted in
@@ -280,7 +277,7 @@ When ``blank_enable`` is 1, a present sample with ``|I| > blank_threshold`` or
 input.
 
 Decimator
-^^^^^^^^^
+~~~~~~~~~
 
 The decimator is a real-coefficient polyphase FIR applied to each rail, with
 ``N = 6 * DECIMATION`` taps ``h[0..N-1]``. At every slot with ``n mod

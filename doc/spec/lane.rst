@@ -196,7 +196,7 @@ the state is used for sample s:
 
 The code correction is a signed value in 2\ :sup:`-32` chip. Added to
 ``code_frac`` it gives the new ``code_frac`` and a whole number of chips j
-(|j| < 1,023). ``chip_idx`` moves by j modulo 10,230, ``ms_idx`` follows it
+(absolute value below 1,023). ``chip_idx`` moves by j modulo 10,230, ``ms_idx`` follows it
 across at most one millisecond boundary in either direction (modulo 10), and
 ``sec_idx`` steps by ±1 modulo 1,800 when the move crosses a code epoch. The
 carrier and code phase then equal the on-time sum for L ≤ 255. A boundary
@@ -299,7 +299,7 @@ b = sc11(φ):
      - C\ :sub:`p` (3a w\ :sub:`Q` − 8b w\ :sub:`I`)
 
 The weights are ``QMBOC_WEIGHT_BOC61`` = 3 and ``QMBOC_WEIGHT_BOC11`` = 8.
-Each accumulator is a 32-bit two's complement value. With |x| ≤ 32 per rail
+Each accumulator is a 32-bit two's complement value. With each rail of x at most 32 in magnitude
 the largest QMBOC term is 32 × 152 = 4,864, so a 10 ms dump of 409,200 samples
 stays below 2\ :sup:`31` and never wraps.
 

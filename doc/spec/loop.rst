@@ -66,7 +66,7 @@ Ports
      - ``apply_delay`` D in samples
    * - ``status``
      - ``loop_status_t``
-     - Counters, see `Status`_
+     - Counters, see the status section below
    * - ``loss_event_pulse``
      - output
      - One-cycle pulse the cycle after each accepted loss event (interrupt
