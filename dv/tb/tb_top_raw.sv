@@ -225,7 +225,8 @@ module tb_top_raw;
       if (env.raw_entries.size() >= 2) begin
         automatic raw_block_t last = raw_block_t'(env.raw_entries[env.raw_entries.size()-1].entry);
         automatic int bits = REAL_IF_INPUT ? 2 : 8;
-        automatic int count = (int'(last.valid_bytes) * 8) / bits;
+        // Count only the samples the bytes prove, because a partial byte's unused bits read as code 0
+        automatic int count = last.valid_bytes == 0 ? 0 : (int'(last.valid_bytes) - 1) * 8 / bits + 1;
         automatic int mismatches = 0;
         automatic longint first = longint'({last.sample_hi, last.sample_lo});
         check_blocks(antenna, 1'b0, env.raw_entries.size() - 1);

@@ -26,6 +26,8 @@ module tb_top_reset;
       automatic raw_block_t block = raw_block_t'(env.raw_entries[b].entry);
       automatic longint first = longint'({block.sample_hi, block.sample_lo});
       automatic int count = int'(block.valid_bytes) * 8 / bits;
+      // Count only the samples a partial block's bytes prove, because its unused bits read as code 0
+      if (block.valid_bytes < RAW_PAYLOAD_BYTES) count = (int'(block.valid_bytes) - 1) * 8 / bits + 1;
       for (int k = 0; k < count; k++) begin
         numbers.push_back(first + k);
         codes.push_back(8'(block.payload[k*bits+:8] & ((1 << bits) - 1)));
