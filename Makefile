@@ -93,7 +93,7 @@ lint:
 	@echo "lint: passed"
 
 # Planted faults of the units whose own tests pass
-MUTANT_UNITS := meas dma frontend codegen mgr regfile
+MUTANT_UNITS := meas dma frontend codegen mgr regfile lane loop
 mutants:
 	@bash dv/mutants/run.sh $(MUTANT_UNITS)
 
