@@ -1,5 +1,6 @@
 rtl/pkg/kg_pkg.sv
 rtl/pkg/kg_csr_pkg.sv
+rtl/pkg/kg_acq_pkg.sv
 rtl/if/kg_slot_if.sv
 rtl/if/kg_decim_if.sv
 rtl/if/kg_raw_if.sv
@@ -9,6 +10,9 @@ rtl/if/kg_update_if.sv
 rtl/if/kg_dump_rd_if.sv
 rtl/if/kg_capture_if.sv
 rtl/if/kg_csr_if.sv
+rtl/if/kg_sec_rd_if.sv
+rtl/if/kg_acq_snap_if.sv
+rtl/if/kg_acq_psum_if.sv
 rtl/common/kg_sync_2ff.sv
 rtl/common/kg_sync_fifo.sv
 rtl/common/kg_ram_1p.sv

@@ -20,15 +20,23 @@ interface kg_csr_if;
   raw_cfg_t                      raw_cfg;
   raw_status_t                   raw_status;
   pps_cfg_t                      pps_cfg;
+  pps_status_t                   pps_status;
   time_mark_status_t             time_mark_status;
+  handoff_cfg_t                  handoff_cfg;
+  reacq_cfg_t                    reacq_cfg;
+  acq_cfg_t                      acq_cfg;
+  acq_status_t                   acq_status;
+  logic                          event_pop;
   logic [NUM_IRQ-1:0]            irq_event;
 
   modport regfile(
-      output fe_cfg, loop_cfg, meas_cfg, ring_cfg, raw_cfg, pps_cfg,
+      output fe_cfg, loop_cfg, meas_cfg, ring_cfg, raw_cfg, pps_cfg, handoff_cfg, reacq_cfg, acq_cfg,
+      event_pop,
       input fe_status, time_status, codegen_ready, lane_status, loop_status, mgr_status, meas_status,
-      ring_status, raw_status, time_mark_status, irq_event);
+      ring_status, raw_status, pps_status, time_mark_status, acq_status, irq_event);
   modport units(
-      input fe_cfg, loop_cfg, meas_cfg, ring_cfg, raw_cfg, pps_cfg,
+      input fe_cfg, loop_cfg, meas_cfg, ring_cfg, raw_cfg, pps_cfg, handoff_cfg, reacq_cfg, acq_cfg,
+      event_pop,
       output fe_status, time_status, codegen_ready, lane_status, loop_status, mgr_status, meas_status,
-      ring_status, raw_status, time_mark_status, irq_event);
+      ring_status, raw_status, pps_status, time_mark_status, acq_status, irq_event);
 endinterface

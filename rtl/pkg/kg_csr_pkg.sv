@@ -22,15 +22,15 @@ package kg_csr_pkg;
   } fe_cfg_t;
 
   typedef struct packed {
-    logic [COUNT_W-1:0]  overflow_count;
-    logic [COUNT_W-1:0]  underrun_count;
-    logic [COUNT_W-1:0]  realign_count;
-    logic [31:0]         blank_count;
-    logic [31:0]         agc_high_count;
-    logic [GAIN_W-1:0]   gain;
-    logic signed [15:0]  dc_i;
-    logic signed [15:0]  dc_q;
-    logic                paired;
+    logic [COUNT_W-1:0] overflow_count;
+    logic [COUNT_W-1:0] underrun_count;
+    logic [COUNT_W-1:0] realign_count;
+    logic [31:0]        blank_count;
+    logic [31:0]        agc_high_count;
+    logic [GAIN_W-1:0]  gain;
+    logic signed [15:0] dc_i;
+    logic signed [15:0] dc_q;
+    logic               paired;
   } fe_status_t;
 
   // Slot timer and sample time
@@ -47,7 +47,11 @@ package kg_csr_pkg;
 
   // Loop engine
   typedef struct packed {
-    logic [15:0] apply_delay;
+    logic [15:0]             apply_delay;
+    logic                    sync_enable;
+    logic [SYNC_COUNT_W-1:0] sync_signs;
+    logic [SYNC_COUNT_W-1:0] sync_threshold;
+    logic [SYNC_COUNT_W-1:0] sync_margin;
   } loop_global_cfg_t;
 
   typedef struct packed {
@@ -55,6 +59,10 @@ package kg_csr_pkg;
     logic [15:0]        max_latency;
     logic [COUNT_W-1:0] loss_count;
     logic [COUNT_W-1:0] discard_count;
+    logic [COUNT_W-1:0] sync_found_count;
+    logic [COUNT_W-1:0] sync_failed_count;
+    logic [COUNT_W-1:0] sync_stale_count;
+    sync_result_t       sync_last;
   } loop_status_t;
 
   // Channel manager
@@ -63,7 +71,45 @@ package kg_csr_pkg;
     logic [MAX_CHANNELS-1:0] reacq_pending;
     logic [COUNT_W-1:0]      cmd_error_count;
     logic                    cmd_busy;
+    logic [3:0]              job_level;
+    logic [COUNT_W-1:0]      job_refused_count;
+    logic [COUNT_W-1:0]      event_drop_count;
+    logic                    event_valid;
+    mgr_event_t              event_head;
   } mgr_status_t;
+
+  // Settings that a handoff gives the channel it starts
+  typedef struct packed {
+    logic [SPACING_W-1:0] code_spacing;
+    logic [SPACING_W-1:0] subc_spacing;
+    loop_cfg_t            loop_cfg;
+  } handoff_cfg_t;
+
+  // Reacquisition search around a lost channel
+  typedef struct packed {
+    logic [3:0]                 coarse_bins;
+    logic [2:0]                 noncoh_count;
+    logic [4:0]                 power_shift;
+    logic [ACQ_THRESHOLD_W-1:0] t1;
+    logic [ACQ_THRESHOLD_W-1:0] t2;
+  } reacq_cfg_t;
+
+  // Acquisition engine
+  typedef struct packed {
+    logic enable;
+    logic counter_clear;
+  } acq_cfg_t;
+
+  typedef struct packed {
+    logic                 busy;
+    logic                 job_active;
+    logic [1:0]           bank_frozen;
+    logic [ANTENNA_W-1:0] capture_antenna;
+    logic [31:0]          accum_cycles;
+    logic [31:0]          active_cycles;
+    logic [31:0]          passes_done;
+    logic [COUNT_W-1:0]   jobs_done;
+  } acq_status_t;
 
   // Measurement epochs
   typedef struct packed {
@@ -74,7 +120,7 @@ package kg_csr_pkg;
 
   typedef struct packed {
     logic [31:0] epoch_count;
-    sample_n_t   last_epoch;
+    sample_n_t last_epoch;
     logic [COUNT_W-1:0] missed_count;
   } meas_status_t;
 
@@ -109,7 +155,7 @@ package kg_csr_pkg;
     raw_source_e          source;
     sample_n_t            start_sample;
     logic [31:0]          length_blocks;
-    logic                 continuous;
+    logic continuous;
   } raw_cfg_t;
 
   typedef struct packed {
@@ -120,16 +166,28 @@ package kg_csr_pkg;
   // 1PPS and time mark
   typedef struct packed {
     logic                       enable;
+    logic                       polarity;
     sample_n_t                  first_sample;
     logic [31:0]                period;
     logic [CYCLE_IN_SLOT_W-1:0] cycle;
     logic [15:0]                width;
+    logic signed [15:0]         correction;
+    logic                       steer_write;
+    logic                       time_mark_ack;
   } pps_cfg_t;
+
+  typedef struct packed {
+    sample_n_t                  pps_last_sample;
+    logic [CYCLE_IN_SLOT_W-1:0] pps_last_cycle;
+    logic [31:0]                pps_count;
+  } pps_status_t;
 
   typedef struct packed {
     sample_n_t                  sample_n;
     logic [CYCLE_IN_SLOT_W-1:0] cycle;
     logic [COUNT_W-1:0]         count;
+    logic                       pending;
+    logic                       overrun;
   } time_mark_status_t;
 
 endpackage

@@ -88,8 +88,7 @@ package kg_pkg;
   localparam int SPACING_W = 8;
 
   // Nominal code rate in chips per sample, scaled by 2^32
-  localparam logic [CODE_RATE_W-1:0] CODE_RATE_NOMINAL =
-      CODE_RATE_W'((64'd1 << 32) / SAMPLES_PER_CHIP);
+  localparam logic [CODE_RATE_W-1:0] CODE_RATE_NOMINAL = CODE_RATE_W'((64'd1 << 32) / SAMPLES_PER_CHIP);
 
   typedef struct packed {
     logic [CARR_PHASE_W-1:0]         carr_phase;
@@ -147,15 +146,15 @@ package kg_pkg;
 
   // Dump events
   typedef struct packed {
-    lane_t                 lane;
-    slot_t                 slot;
-    gen_t                  gen;
-    sample_n_t             sample;
-    logic                  epoch;
-    logic [MS_IDX_W-1:0]   ms_idx;
-    logic [SEC_IDX_W-1:0]  sec_idx;
-    logic                  sec_chip;
-    logic [ANTENNA_W-1:0]  antenna;
+    lane_t                lane;
+    slot_t                slot;
+    gen_t                 gen;
+    sample_n_t sample;
+    logic                 epoch;
+    logic [MS_IDX_W-1:0]  ms_idx;
+    logic [SEC_IDX_W-1:0] sec_idx;
+    logic                 sec_chip;
+    logic [ANTENNA_W-1:0] antenna;
   } dump_event_t;
 
   // Lane updates
@@ -212,6 +211,7 @@ package kg_pkg;
     logic [7:0]        lock_count;
     logic [CN0_W-1:0]  cn0_lock_min;
     logic              reacquire;
+    logic              stream_mode;
   } loop_cfg_t;
 
   // Committed host channel command
@@ -232,13 +232,15 @@ package kg_pkg;
     logic [SPACING_W-1:0]          code_spacing;
     logic [SPACING_W-1:0]          subc_spacing;
     loop_cfg_t                     loop_cfg;
+    logic                          rates;
   } host_cmd_t;
 
   // Loop engine input items other than dumps
-  typedef enum logic [1:0] {
-    LOOP_ITEM_INIT     = 2'd0,
-    LOOP_ITEM_SETTINGS = 2'd1,
-    LOOP_ITEM_STOP     = 2'd2
+  typedef enum logic [2:0] {
+    LOOP_ITEM_INIT     = 3'd0,
+    LOOP_ITEM_SETTINGS = 3'd1,
+    LOOP_ITEM_STOP     = 3'd2,
+    LOOP_ITEM_RATES    = 3'd3
   } loop_item_e;
 
   typedef struct packed {
@@ -249,14 +251,124 @@ package kg_pkg;
     logic [ANTENNA_W-1:0]          antenna;
     logic signed [CARR_RATE_W-1:0] carr_rate;
     logic [CODE_RATE_W-1:0]        code_rate;
+    secondary_code_t               sec_code;
     loop_cfg_t                     cfg;
   } loop_cmd_t;
 
-  // Loss-of-lock event to the channel manager
+  // Loss-of-lock event to the channel manager, with the last code epoch for reacquisition
   typedef struct packed {
-    channel_t channel;
-    gen_t     gen;
+    channel_t                      channel;
+    gen_t                          gen;
+    logic [ANTENNA_W-1:0]          antenna;
+    sample_n_t                     epoch_sample;
+    logic signed [CARR_RATE_W-1:0] carr_rate;
+    logic [CODE_RATE_W-1:0]        code_rate;
   } loss_event_t;
+
+  // Secondary-code synchronizer
+  localparam int SYNC_MAX_SIGNS = 128;
+  localparam int SYNC_COUNT_W = 8;
+  localparam int SEC_STORE_ADDR_W = 7;
+
+  typedef struct packed {
+    channel_t                  channel;
+    gen_t                      gen;
+    secondary_code_t           sec_code;
+    logic [SYNC_COUNT_W-1:0]   count;
+    logic [SEC_IDX_W-1:0]      start_idx;
+    logic [SYNC_MAX_SIGNS-1:0] signs;
+  } sync_req_t;
+
+  typedef struct packed {
+    channel_t                channel;
+    gen_t                    gen;
+    logic                    found;
+    logic [SEC_IDX_W-1:0]    offset;
+    logic                    polarity;
+    logic [SYNC_COUNT_W-1:0] best_score;
+    logic [SYNC_COUNT_W-1:0] second_score;
+  } sync_result_t;
+
+  // Acquisition jobs and results
+  localparam int CODE_PHASES = 4 * PRIMARY_LEN;
+  localparam int CODE_PHASE_W = 16;
+  localparam int ACQ_SAMPLES_PER_MS = 4092;
+  localparam int ACQ_MS_PER_SNAPSHOT = 10;
+  localparam int ACQ_SNAPSHOT_SAMPLES = ACQ_SAMPLES_PER_MS * ACQ_MS_PER_SNAPSHOT;
+  localparam int ACQ_SNAPSHOTS_PER_BANK = 4;
+  localparam int ACQ_FINE_BINS = 16;
+  localparam int ACQ_MAX_COARSE_BINS = 11;
+  localparam int ACQ_BLOCKS = (CODE_PHASES + NUM_HYPOTHESES - 1) / NUM_HYPOTHESES;
+  localparam int ACQ_BLOCK_W = 9;
+  localparam int DOPPLER_W = 16;
+  localparam int ACQ_POWER_W = 32;
+  localparam int N0_FRAC_W = 8;
+  localparam int ACQ_TAG_W = 8;
+  localparam int ACQ_THRESHOLD_W = 16;
+  localparam int ACQ_NUM_PEAKS = 4;
+
+  // Doppler values count fine bins of 62.5 Hz, signed
+  typedef logic signed [DOPPLER_W-1:0] doppler_t;
+
+  typedef struct packed {
+    logic [ACQ_TAG_W-1:0]       tag;
+    logic [ANTENNA_W-1:0]       antenna;
+    primary_code_t              pilot_code;
+    primary_code_t              data_code;
+    secondary_code_t            sec_code;
+    doppler_t                   centre_doppler;
+    logic [3:0]                 coarse_bins;
+    logic [ACQ_BLOCK_W-1:0]     first_block;
+    logic [ACQ_BLOCK_W-1:0]     last_block;
+    logic [2:0]                 noncoh_count;
+    logic [4:0]                 power_shift;
+    logic [ACQ_THRESHOLD_W-1:0] t1;
+    logic [ACQ_THRESHOLD_W-1:0] t2;
+    logic                       new_snapshot;
+    logic                       handoff;
+    logic                       auto_assign;
+    channel_t                   channel;
+    logic                       reacq;
+    gen_t                       gen;
+  } acq_job_t;
+
+  typedef struct packed {
+    logic [ACQ_POWER_W-1:0]  power;
+    logic [CODE_PHASE_W-1:0] code_phase;
+    doppler_t                doppler;
+  } acq_peak_t;
+
+  typedef struct packed {
+    acq_job_t                      job;
+    logic                          pass;
+    sample_n_t                     n0;
+    logic [N0_FRAC_W-1:0]          n0_frac;
+    logic [ANTENNA_W-1:0]          antenna;
+    acq_peak_t [ACQ_NUM_PEAKS-1:0] peaks;
+    logic [ACQ_POWER_W-1:0]        noise_mean;
+  } acq_result_t;
+
+  // Next job's antenna, told to the acquisition engine ahead of the job
+  typedef struct packed {
+    logic                 valid;
+    logic [ANTENNA_W-1:0] antenna;
+  } acq_hint_t;
+
+  // Channel-manager events to the host result queue
+  typedef enum logic [2:0] {
+    MGR_EVENT_RESULT     = 3'd0,
+    MGR_EVENT_STARTED    = 3'd1,
+    MGR_EVENT_LOST       = 3'd2,
+    MGR_EVENT_RELEASED   = 3'd3,
+    MGR_EVENT_NO_CHANNEL = 3'd4
+  } mgr_event_e;
+
+  typedef struct packed {
+    mgr_event_e  kind;
+    channel_t    channel;
+    gen_t        gen;
+    acq_result_t result;
+  } mgr_event_t;
 
   // Measurement capture from a lane
   typedef struct packed {
@@ -279,6 +391,7 @@ package kg_pkg;
   localparam logic [7:0] ENTRY_TYPE_MEAS = 8'h01;
   localparam logic [7:0] ENTRY_TYPE_TRACK = 8'h02;
   localparam logic [7:0] ENTRY_TYPE_RAW = 8'h03;
+  localparam logic [7:0] ENTRY_TYPE_DUMP = 8'h04;
 
   typedef logic [ENTRY_W-1:0] entry_t;
 
@@ -325,7 +438,7 @@ package kg_pkg;
     logic signed [SUBC_OFS_W-1:0]  subc_ofs;
     logic [CODE_RATE_W-1:0]        code_rate;
     logic signed [CARR_RATE_W-1:0] carr_rate;
-    logic [15:0]                   reserved_w12;
+    logic signed [15:0]            coherent_disc;
     logic [CN0_W-1:0]              cn0;
     logic signed [15:0]            sll_disc;
     logic signed [15:0]            dll_disc;
@@ -351,6 +464,32 @@ package kg_pkg;
     logic [7:0]                    channel;
     logic [7:0]                    entry_type;
   } track_record_t;
+
+  // Streamed dump record, word 15 first; taps are shifted right by tap_shift
+  localparam int DUMP_TAP_W = 27;
+  localparam int DUMP_RECORD_TAPS = 7;
+
+  typedef struct packed {
+    logic signed [DUMP_TAP_W-1:0] i;
+    logic signed [DUMP_TAP_W-1:0] q;
+  } dump_tap_t;
+
+  typedef struct packed {
+    logic [1:0]                       reserved_w15;
+    logic                             antenna;
+    logic [2:0]                       tap_shift;
+    dump_tap_t [DUMP_RECORD_TAPS-1:0] taps;
+    logic [SEC_IDX_W-1:0]             sec_idx;
+    logic                             sec_chip;
+    logic [3:0]                       ms_idx;
+    logic [15:0]                      sample_hi;
+    logic [31:0]                      sample_lo;
+    logic [31:0]                      seq_num;
+    logic [7:0]                       flags;
+    logic [7:0]                       gen;
+    logic [7:0]                       channel;
+    logic [7:0]                       entry_type;
+  } dump_record_t;
 
   // Raw-sample block, word 15 first
   localparam int RAW_PAYLOAD_BYTES = 48;
@@ -393,6 +532,11 @@ package kg_pkg;
   localparam int IRQ_LOSS_OF_LOCK = 10;
   localparam int IRQ_CMD_ERROR = 11;
   localparam int IRQ_TIME_MARK = 12;
-  localparam int NUM_IRQ = 13;
+  localparam int IRQ_ACQ_DONE = 13;
+  localparam int IRQ_JOB_REFUSED = 14;
+  localparam int IRQ_SEC_SYNC = 15;
+  localparam int IRQ_MGR_EVENT = 16;
+  localparam int IRQ_PPS = 17;
+  localparam int NUM_IRQ = 18;
 
 endpackage
