@@ -1,47 +1,66 @@
 Channel manager
 ===============
 
-The channel manager owns the start, stop, antenna and generation of every channel. It takes host
-commands from the register file's commit and loss-of-lock events from the loop engine, keeps a
-small state per channel, and sends lane commands to the correlator lanes and init, settings and
-stop items to the loop engine's ordered queue. A START command carries a code phase given at a
-reference sample forward to the channel's start sample with exact integer arithmetic, so the
-channel starts on the code phase that the host's reference implies.
+The channel manager owns the start, stop, antenna and generation of every channel, and it connects
+the acquisition engine to the channels. It holds the host's search jobs in a queue, offers them to
+the acquisition engine, and hands every passing result with the handoff flag to a channel, so a
+satellite is found, started in pull-in and tracked with no host arithmetic. It also carries out the
+host's channel commands, restarts channels that lose lock through narrow reacquisition searches,
+and reports results and channel events to the host through an event queue.
+
+Every command that changes a channel goes through one pipeline. The pipeline picks the sample at
+which the command applies in the lane, from a booking of the lane port that guarantees that no
+START is ever late, and moves the code phase from its reference sample to that sample with exact
+integer arithmetic. The lane command then goes to the correlator lanes and the matching item to the
+loop engine's ordered queue.
 
 Ports
 -----
 
-===================  =========  ====================================================================
-port                 direction  description
-===================  =========  ====================================================================
-``slot``             in         sample slot bus, gives the current sample n
-``host_cmds``        in         committed host commands (``host_cmd_t``)
-``lane_cmd``         out        lane commands (``lane_cmd_t``), lane = channel / 8, slot = channel % 8
-``loop_cmds``        out        loop engine items (``loop_cmd_t``)
-``loss_events``      in         loss of lock (``loss_event_t``), always accepted
-``status``           out        ``mgr_status_t``: active and reacquisition bitmaps, error count, busy
-``cmd_error_event``  out        one-cycle pulse for every refused command
-===================  =========  ====================================================================
+=====================  =========  ==================================================================
+port                   direction  description
+=====================  =========  ==================================================================
+``slot``               in         sample slot bus, gives the current sample n
+``host_cmds``          in         committed host commands (``host_cmd_t``)
+``host_jobs``          in         search jobs pushed by the host (``acq_job_t``)
+``lane_cmd``           out        lane commands (``lane_cmd_t``), lane = channel / 8, slot = channel
+                                  % 8
+``loop_cmds``          out        loop engine items (``loop_cmd_t``)
+``loss_events``        in         loss of lock (``loss_event_t``), always accepted
+``acq_jobs``           out        jobs to the acquisition engine (``acq_job_t``)
+``acq_hint``           out        antenna of the next job (``acq_hint_t``)
+``acq_results``        in         search results (``acq_result_t``)
+``handoff_cfg``        in         spacings and loop settings of a channel started by a handoff
+``reacq_cfg``          in         coarse bins, snapshots, power shift and thresholds of a
+                                  reacquisition search
+``event_pop``          in         one-cycle pulse that drops the oldest event
+``status``             out        ``mgr_status_t``, described under Status
+``cmd_error_event``    out        one-cycle pulse for every refused host command
+``job_refused_event``  out        one-cycle pulse for every job pushed into a full queue
+``mgr_event``          out        one-cycle pulse for every event that enters the event queue
+=====================  =========  ==================================================================
+
+``host_cmds.ready``, ``host_jobs.ready``, ``loss_events.ready`` and ``acq_results.ready`` are low in
+reset and in the first cycle after it, and ``acq_jobs.valid`` is low in reset. ``host_jobs.ready``
+and ``loss_events.ready`` are high at all other times.
 
 Channel state
 -------------
 
-Each channel has an 8-bit generation, an active bit, an allocated bit, its antenna, its
-reacquire setting, a reacquisition-pending bit and a release-pending bit. All of them reset to
-zero, so every channel starts free and stopped with generation 0. A channel is free when it is not
-allocated. START allocates the channel and makes it active, STOP makes it inactive but keeps it
-allocated, and RELEASE makes it inactive and free. The free bitmap drives a priority encoder that
-gives the lowest free channel. Nothing uses that result yet, and it is kept for the acquisition
-results, which will take a channel from it when they ask for automatic assignment.
+Each channel has an 8-bit generation, an active bit, an allocated bit, its antenna, its reacquire
+setting, and three request bits: reacquisition pending, reacquisition searching and release
+pending. All of them reset to zero, so every channel starts free and stopped with generation 0. A
+channel is free when it is not allocated. START allocates the channel and makes it active, STOP
+makes it inactive but keeps it allocated, and RELEASE makes it inactive and free. Every START, STOP
+and RELEASE raises the generation and clears the three request bits. The lowest free channel is
+found by a priority encoder over the free bitmap.
 
-Commands
---------
+Host commands
+-------------
 
-Every command is decided in the order of arrival, at the moment it enters the decision stage, with
-n the sample on the slot bus in that cycle. The start sample is s1 = n + 512. This margin of 512
-samples (4,096 core cycles in survey and 10,240 in lite) covers the manager's 21-cycle pipeline, the
-output queues and eight code-fetch loads of one lane at 384 cycles each. Every field of an output that the table below does not name is
-zero.
+Every command is decided in order of arrival. With n the sample on the slot bus when the command
+enters the pipeline, its apply sample s1 comes from the lane-port booking below. Every field of an
+output that the table does not name is zero.
 
 .. list-table::
    :header-rows: 1
@@ -52,41 +71,87 @@ zero.
      - outputs and state change
    * - START
      - channel below the build's channel count, channel not active, antenna below the build's
-       antenna count, ref_chip < 10,230, ref_sec_idx < 1,800, reference in range
+       antenna count, ref_chip < 10,230, ref_sec_idx < 1,800, -2^24 < s1 - ref_sample < 2^24
      - generation + 1, lane START at s1 with the handoff NCO state, loop INIT with the same
-       generation, s1, antenna, rates and loop settings. The channel becomes active and allocated
-       and takes the antenna and the reacquire bit from the command.
+       generation, s1, antenna, rates, secondary code and loop settings. The channel becomes active
+       and allocated and takes the antenna and the reacquire bit from the command.
    * - STOP
      - channel below the build's channel count
-     - generation + 1, lane STOP at s1, loop STOP with s1. The channel becomes inactive and its
-       pending bits clear.
+     - generation + 1, lane STOP and loop STOP at s1. The channel becomes inactive.
    * - RELEASE
      - channel below the build's channel count
      - as STOP, and the channel is also freed
    * - MOVE
-     - two-antenna build, channel active, 64 <= move_sample - n < 256
+     - two-antenna build, channel active, 64 <= move_sample - n < 256, and move_sample after the
+       booked port time
      - lane MOVE with the current generation at move_sample, to the antenna other than the
        channel's own, which the manager then records. The bank's antenna field is ignored.
    * - LOOP
      - channel below the build's channel count, channel active
-     - loop SETTINGS with the current generation and the command's loop settings. The channel
-       takes the new reacquire bit.
+     - loop SETTINGS with the current generation and the command's loop settings, and the channel
+       takes the new reacquire bit. With ``rates`` set (``CMD_COMMIT.RATES``) the item is a loop
+       RATES item instead, described below.
    * - NOP
      - always
      - nothing, and it is not counted
 
 A command that fails its condition, or that has an operation code of 6 or 7, is refused. It
 produces no output and does not change the channel, ``cmd_error_event`` pulses and
-``status.cmd_error_count`` counts it (16 bits, saturating at 65,535). STOP and RELEASE are never
-refused for a valid channel, even when the channel is already stopped, so you can always use them
-to bring a channel to a known state.
+``status.cmd_error_count`` counts it (16 bits, saturating). STOP and RELEASE are never refused for
+a valid channel, so you can always use them to bring a channel to a known state.
 
-The lane START carries ``op`` = START, the antenna, the codes and spacings of the command,
-``sub_dump`` = 1, and the NCO state: carrier phase 0, carrier cycles 0, carrier rate as given, code
-rate, chip, fraction, millisecond and secondary index from the handoff below, and subcarrier offset
-0. The loop INIT carries the same generation, start sample s1, antenna, carrier rate and code rate,
-and the command's loop settings. STOP items and lane STOP commands carry the new generation and the
-channel's antenna.
+The lane START carries the antenna, the codes and spacings of the command, ``sub_dump`` = 1, and
+the NCO state: carrier phase 0, carrier cycles 0, carrier rate as given, code rate, chip, fraction,
+millisecond and secondary index from the handoff arithmetic, and subcarrier offset 0.
+
+A rate write is meant for a channel in the software-loop mode (``stream_mode`` set). It takes three
+fields of the committed bank: the carrier rate from ``CH_CARR_RATE``, the code rate from
+``CH_REF_CODE_FRAC`` and the apply sample from ``CH_MOVE_SAMPLE``. The loop RATES item carries
+them as ``carr_rate``, ``code_rate`` and ``start_sample``, with the current generation and the
+bank's loop settings. The loop engine applies the rates at that sample, so you must give a sample
+far enough ahead for the loop engine's queue.
+
+Start scheduling
+----------------
+
+A lane takes a START only at least 128 cycles before the slot of its apply sample, takes one START
+per 384 cycles into its code fetch, and holds a channel's next command until the previous one has
+applied. The lane port is one queue in command order, so a command waits for the lane of every
+command ahead of it. The manager therefore books the port. It keeps ``port_free``, the sample from
+which every command sent so far has applied, and for each lane ``lane_free``, the sample from which
+that lane's code fetch can take another START. With e = n + PIPE, a command is booked as follows.
+
+=========================  ===================================  ====================================
+command                    taken by the lane at sample a        apply sample and new bookings
+=========================  ===================================  ====================================
+START to lane l            a = max(e, port_free, lane_free[l])  s1 = a + FETCH, port_free = s1 + 1,
+                                                                lane_free[l] = a + LOAD
+STOP, RELEASE              a = max(e, port_free)                s1 = a + 2, port_free = s1 + 1
+MOVE                       a = max(e, port_free)                move_sample, which must be after a,
+                                                                port_free = move_sample + 1
+=========================  ===================================  ====================================
+
+=========  =========================================  ======  ====
+constant   meaning                                    survey  lite
+=========  =========================================  ======  ====
+PIPE       pipeline and queue latency, in samples     5       3
+FETCH      START lead over the sample it is taken in  21      12
+LOAD       code-fetch interval, in samples            49      21
+MINLEAD    least lead that the lane needs             17      8
+=========  =========================================  ======  ====
+
+A command is booked when it enters the pipeline, before its checks, so a refused command can only
+delay later ones. Since every START is taken by sample a and applies FETCH samples later, and
+FETCH is above the lane's least lead, no START is ever late. The bound checker asserts this at the
+lane port (``a_start_on_time``: a START taken in sample n has ``apply_sample`` >= n + MINLEAD, and
+any other command has ``apply_sample`` > n). Booking only delays a START and never changes its
+phase, because the handoff is computed for the booked sample.
+
+The bound follows from the table. With nothing booked, a START entering at sample n applies at n +
+PIPE + FETCH, and k STARTs to one lane in a burst apply at most at n + PIPE + FETCH + (k - 1) x LOAD.
+Eight handoffs to one lane therefore all apply within 369 samples (9.0 us) in survey and 162
+samples (9.9 us) in lite. A command for a channel right after another one waits for the first one
+to apply, and a MOVE holds the port until its sample, which is at most 255 samples ahead.
 
 Handoff arithmetic
 ------------------
@@ -96,13 +161,11 @@ code rate in chips per sample, scaled by 2^32, is
 
     code_rate = CODE_RATE_NOMINAL + floor(carr_rate / 1540)
 
-where the division is exact floor division of the signed carrier rate (toward minus infinity), and
-``CODE_RATE_NOMINAL`` is floor(2^32 / samples per chip). Let d = s1 - ref_sample as a signed number.
-The command is accepted when -2^24 < d < 2^24, that is within 0.41 s in survey and 1.02 s in lite,
-and refused otherwise. The reference may lie before or after s1. The code phase in units of 2^-32
-chip is
+where the division is floor division of the signed carrier rate and ``CODE_RATE_NOMINAL`` is
+floor(2^32 / samples per chip). With d = s1 - ref_sample as a signed number (-2^24 < d < 2^24, that
+is within 0.41 s in survey and 1.02 s in lite), the code phase in units of 2^-32 chip is
 
-    F = (ref_chip * 2^32 + ref_code_frac) + d * code_rate
+    F = (ref_chip x 2^32 + ref_code_frac) + d x code_rate
 
 and the phase at s1 is
 
@@ -112,78 +175,168 @@ and the phase at s1 is
 
     ms_idx = floor(chip / 1,023)
 
-where every mod gives a result from 0 up. The reference millisecond index is not used, because the
-chip index already gives it. The hardware computes these with constant reciprocal multiplies and a
-one-step correction, and the results are exact for every accepted input.
+where every mod gives a result from 0 up. The hardware computes these with constant reciprocal
+multiplies and a one-step correction, and the results are exact for every accepted input.
 
-Loss of lock
-------------
-
-A loss event whose generation differs from the channel's, or that names an inactive channel, is
-stale and dropped. A loss event that arrives in the same cycle as a decision that changes the
-channel's generation is stale too. For a current event, a channel whose reacquire bit is set gets
-its reacquisition-pending bit, which is tagged with the channel's generation because any change of
-generation clears it. The bit stays set and is shown in ``status.reacq_pending`` until STOP or
-RELEASE clears it. It will be served round-robin ahead of the host commands once the acquisition
-engine exists. A channel without the reacquire bit gets its release-pending bit instead, and the
-manager releases it as if the host had sent RELEASE. Release requests are taken lowest channel
-first, ahead of host commands, one per cycle while the pipeline has room. A release whose channel
-generation has changed since the loss is dropped.
-
-Because both bitmaps take one event per cycle and hold it until it is served, loss events from all
-channels at once are never lost.
-
-Throughput and status
----------------------
-
-Commands enter a fixed-length pipeline. A command accepted at clock edge k is decided (its
-generation and state change, or its refusal) in the cycle after edge k + 1, and its outputs enter
-the output queues at edge k + 21. The manager accepts a new command while the number of commands
-in the pipeline plus the fuller output queue's level is below four, so four commands can be in
-flight and commands can be accepted on consecutive cycles. ``host_cmds.ready`` and
-``loss_events.ready`` are low in reset and in the first cycle after it, and ``loss_events.ready``
-is high at all other times.
-
-The lane port is a single queue in command order, and the lane holds a channel's next command
-until the previous one for that channel has applied. A lane also takes a START only when its code
-fetch can take a load, which is at most once per 384 cycles. A burst of STARTs is therefore on time
-when you issue them round-robin over the lanes (channel 0, 8, 16 and so on), and STARTs that wait
-behind another lane's loads can apply late. A second command for a channel less than 512
-samples after its START, or before its MOVE's sample, therefore also delays the commands queued
-behind it. Those can reach the lane after their apply sample, and the lane then applies them late
-with its phase correction (exact for up to 255 samples) and counts them. The MOVE lead of at most
-255 samples keeps every such delay within that range. You avoid the delay by leaving a channel
-alone until its last command has applied. Outputs leave in command order on each port. ``status.active`` and
-``status.reacq_pending`` show the channel bits (bits at and above the build's channel count are
-zero), and ``status.cmd_busy`` is set while any command is in the pipeline or an output queue.
-
-1PPS and time mark
-==================
-
-A build with timing ports (lite) has a 1PPS output and a time-mark input, handled on the core clock
-against the sample slot bus. A slot's cycle number starts at 0 in the cycle of ``slot_start`` and
-counts up to the next slot start.
-
-1PPS output
+Search jobs
 -----------
 
-With ``pps_cfg.enable`` set, a pulse is due in the cycle whose slot is that of sample
-``first_sample + k * period`` (k = 0, 1, ...) and whose slot cycle equals ``pps_cfg.cycle``. The
-output is registered, so ``pps_out`` rises at the clock edge that ends that cycle and stays high for
-``pps_cfg.width`` cycles. You can place the edge in steps of one core cycle (1/20 of a sample in
-lite). The first pulse is scheduled when the enable is set, so you must set
-``first_sample`` ahead of the current sample before you enable the output, and ``cycle`` below the
-cycles per sample. A pulse scheduled while the output is already high restarts the width count. A
-width of zero gives no pulse, and a period of zero gives a single pulse. Clearing the enable lowers
-the output in the next cycle.
+A job pushed by the host enters a queue of eight. A push that finds the queue full is dropped,
+counted in ``status.job_refused_count`` (16 bits, saturating) and reported by
+``job_refused_event``. The queue offers its jobs in order, and a job leaves the queue only in a
+cycle in which the engine is ready, so that a reacquisition search can go ahead of it (see
+Reacquisition). ``status.job_level`` gives the jobs in the queue.
 
-Time mark
----------
+``acq_hint`` gives the antenna of the job the engine will take next, so that its idle bank captures
+that antenna. In order of precedence it is the antenna of the job on ``acq_jobs``, of a
+reacquisition job being built, of the next reacquisition channel, and of the queue's head.
+``acq_hint.valid`` is low when no job waits.
 
-The time-mark input is asynchronous. It passes a two-flop synchronizer, and a rising edge records
-the sample number and slot cycle, counts (16 bits, wrapping) and pulses the time-mark event for one
-cycle. The recorded time is the slot's sample number and cycle two cycles before the one in which the
-synchronizer output is first seen high, which removes its latency and is the cycle in which the
-input rose. The edge happened in the recorded cycle, or one cycle earlier when the
-first flop resolved late, so the uncertainty is one core cycle (3.055 ns). The input must stay high
-and low for at least two core cycles for every edge to be seen.
+Handoff from a search result
+----------------------------
+
+A result starts a channel when its job has ``handoff`` set and the result passed. The channel is
+the lowest free one when the job has ``auto_assign``, the job's named channel otherwise, and for a
+reacquisition the channel that lost lock. The start goes through the same pipeline and scheduling
+as a host START, with the settings below, and the channel starts in pull-in with 1 ms sub-dumps.
+
+=====================  ==========================================================================
+START field            value
+=====================  ==========================================================================
+ref_sample             n0 of the result
+ref_chip, code frac    q x 2^30 - round(n0_frac x CODE_RATE_NOMINAL / 256) in 2^-32 chip, plus
+                       10,230 x 2^32 when negative
+ref_sec_idx            0, the secondary synchronizer finds the secondary phase later
+carr_rate              round(d x 2^32 x 62.5 / fs) for the Doppler d of peak 1, within one step
+antenna, codes         antenna of the result, pilot, data and secondary codes of its job
+spacings, loop         ``handoff_cfg``, with ``reacquire`` forced on for a reacquisition
+=====================  ==========================================================================
+
+The code phase q of peak 1 counts quarter chips at n0 + n0_frac / 256 samples, so the fraction is
+taken back to the whole sample n0 with the nominal code rate. Its code-Doppler error is below 10^-5
+chip. The carrier rate is computed as ``(abs(d) * K + 2^15) >> 16`` with the sign of d, where K =
+round(2^48 x 62.5 / fs) is 429,916,570 in survey and 1,074,791,425 in lite, so no divider is
+needed. The start is refused, with an event ``NO_CHANNEL``, when no channel is free, when the named
+channel is active, or when s1 - n0 is out of range. A reacquisition start is dropped without an
+event when the channel's generation has changed.
+
+Reacquisition
+-------------
+
+A current loss event for a channel with the reacquire bit sets that channel's pending bit and
+stores the event's ``epoch_sample`` and ``carr_rate``. A channel without the reacquire bit is
+released instead, as if the host had sent RELEASE, with an event ``RELEASED``. Loss events are
+stale, and dropped, when their generation differs from the channel's, when the channel is
+inactive, or when a decision changes the channel's generation in the same cycle.
+
+The pending bits are served round-robin, starting after the channel served last, in a cycle in
+which the engine is ready and no other job is offered. The chosen channel's bit moves from pending
+to searching, and its search job is built from a prediction of its code phase. The handoff
+pipeline carries chip 0 at the stored epoch sample forward to n + 8 with the channel's
+carrier-aided code rate. A window frozen when the engine takes the job starts at that phase, less a
+few hundredths of a chip of code Doppler over its snapshots, because a snapshot lasts one nominal
+code period. The job then searches three code blocks centred on the block of the predicted phase
+(modulo the build's block count).
+
+The engine freezes a fresh window only when its capturing bank already holds the job's snapshots
+of the job's antenna, and otherwise searches an older frozen window, whose phase the manager does
+not know. The manager therefore keeps the sample of the engine's last job and of the last change of
+the hinted antenna, and it asks for the narrow search only when the later of the two is at least
+N x 409,200 samples (survey) or N x 163,680 samples (lite) plus 4,096 samples old, N being the
+snapshot count of ``reacq_cfg``, and when the hinted antenna is the channel's. Every other
+reacquisition, and one whose epoch is more than 2^24 samples old, searches every code block. Its
+centre Doppler is round(carr_rate x (fs / 62.5) / 2^32) fine bins. It takes coarse
+bins, noncoherent count, power shift and thresholds from ``reacq_cfg``, asks for a new snapshot and
+a handoff, and carries ``reacq`` = 1, the channel and the channel's generation. Its tag is the
+channel number.
+
+When the result comes back with the generation still current and the channel still searching, a
+pass restarts the channel through the handoff above, and a fail releases it with an event
+``RELEASED``. Otherwise the result is stale and only reported. STOP, RELEASE and any other change
+of generation clear both bits, so a channel stopped while its request waits is never searched, and
+a channel stopped while its search runs is never restarted. Because each request is one bit per
+channel, loss of lock on every channel at once loses no request, and every channel is searched and
+then restarted or released.
+
+Events
+------
+
+The event queue holds four events for the host. Each event has a kind, a channel and a
+generation, and a ``RESULT`` event also carries the whole search result.
+
+==============  =======  ===============================================================
+kind            code     when
+==============  =======  ===============================================================
+``RESULT``      0        every search result, with the job's channel and generation
+``STARTED``     1        a handoff started a channel, with its new generation
+``LOST``        2        a current loss of lock
+``RELEASED``    3        the manager released a channel after a loss or a failed search
+``NO_CHANNEL``  4        a passing handoff result found no channel to start
+==============  =======  ===============================================================
+
+Each of the three sources (results, losses, decisions) has a one-event holding register, and the
+holding registers enter the queue one per cycle, losses first. An event that finds its holding
+register full, or that reaches a full queue, is dropped and counted in
+``status.event_drop_count`` (16 bits, saturating). ``status.event_valid`` and
+``status.event_head`` show the oldest event in the same cycle, and ``event_pop`` drops it.
+
+Status
+------
+
+``status.active`` shows the active bits and ``status.reacq_pending`` the channels with a pending or
+running reacquisition (bits at and above the build's channel count are zero).
+``status.cmd_busy`` is set while a command is in the pipeline or an output queue.
+``status.cmd_error_count``, ``status.job_level``, ``status.job_refused_count`` and
+``status.event_drop_count`` are described above.
+
+Throughput
+----------
+
+Commands enter a fixed-length pipeline. A command accepted at clock edge k is decided in the cycle
+after edge k + 2, and its outputs enter the output queues at edge k + 22. The manager accepts a new
+command at most every other cycle, because a command's booking of the lane port is written back one
+cycle after the next command could read it, and only while the commands in the pipeline plus the
+fuller output queue's level are below four.
+Internal releases go first, then result handoffs, then reacquisition predictions, then host
+commands. The manager takes a search result at most every 4 cycles, or every 13 cycles when the
+result starts a channel. Outputs leave in command order on each port.
+
+Verification
+------------
+
+The manager's testbench (``dv/unit/mgr``) runs every test below in both builds under the simulator
+and under Verilator, with the bound checker's assertions on. Expected phases come from an exact
+integer model and a floating-point model written from this section, and the lane is modelled with
+its one-START-per-384-cycles rule and one command register per channel.
+
+======================  ======================================================================
+test                    what it checks
+======================  ======================================================================
+``mgr_job_refuse``      a push to a full queue is refused and counted, the queue keeps order,
+                        the hint follows the head
+``mgr_commands``        rate write, settings, move at its sample, refused START, RELEASE
+``mgr_handoff``         host starts bit for bit against the integer model, wrap corners,
+                        offset limits
+``mgr_result_handoff``  results with every n0 fraction corner, Doppler and code-phase edges,
+                        start within 0.01 chip and one rate step, lowest free channel, named
+                        channel, no free channel, events
+``mgr_handoff_burst``   eight results for the channels of one lane, none late, 49 samples apart
+                        in survey and 21 in lite
+``mgr_reacq_all``       every channel loses lock at once, every channel searched once and
+                        restarted or released, the prediction inside the searched blocks, narrow
+                        searches only with a fresh window, events queued or counted as dropped
+``mgr_reacq_stop``      stop and release while the request waits and while the search runs,
+                        stale results dropped
+``mgr_reset``           reset with commands, jobs and a reacquisition in flight, ports low in
+                        reset and in the first cycle after it, a command and a push held over
+                        that cycle
+======================  ======================================================================
+
+The manager alone was synthesized for the survey build at the slow corner, and it meets the
+3,055 ps clock with 86 ps of slack. The structural check finds no latch, loop, undriven or multiply
+driven net and no read past the end of an array in the manager or the register file, in either
+build. The unit tests do not cover a real acquisition engine. The engine model of ``mgr_reacq_all``
+takes each job at once and searches a window that starts when it takes the job, so the narrow
+search is checked only for that case, and the rule that chooses between a narrow and a full search
+is checked against the spacing of the jobs. Back-to-back reacquisitions therefore search the whole
+code range in practice, which takes about 40 passes per coarse bin and snapshot.

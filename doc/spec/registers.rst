@@ -55,8 +55,9 @@ of lanes at and above the build's lane count, the 1PPS and time-mark registers i
 timing ports, and the banks of channels at and above the build's channel count.
 
 A read of a status register returns the value on the unit's status port in the cycle after the
-address was accepted. Three 48-bit sample numbers are split over two words. Reading the low word
-(``SAMPLE_LO``, ``MEAS_LAST_LO``, ``TMARK_SAMPLE_LO``) latches bits 47:32 of the same sample, and
+address was accepted. Four 48-bit sample numbers are split over two words. Reading the low word
+(``SAMPLE_LO``, ``MEAS_LAST_LO``, ``TMARK_SAMPLE_LO``, ``PPS_LAST_LO``) latches bits 47:32 of the
+same sample, and
 the high word returns the latched bits, so you must read the low word first to get a consistent
 48-bit value. The latches reset to zero. The other two-word values (the manager bitmaps, the ring
 and capture addresses, the start samples) are not latched. You should disable a unit before you
@@ -85,6 +86,40 @@ A committed command and a command raised inside the hardware for the same channe
 loss of lock) are ordered by their arrival at the channel manager, and the manager's rules for the
 channel's state and generation decide the outcome.
 
+A LOOP commit with ``CMD_COMMIT.RATES`` set is a rate write for a channel in the software-loop
+mode. It sends the carrier rate in ``CH_CARR_RATE``, the code rate in ``CH_REF_CODE_FRAC`` (2^-32
+chip per sample) and the apply sample in ``CH_MOVE_SAMPLE`` to the loop engine, instead of the
+bank's loop settings. ``CH_LOCK_CFG.STREAM_MODE`` selects that mode for a channel, and
+``HANDOFF_LOCK_CFG.STREAM_MODE`` does so for a channel started by a handoff.
+
+Search jobs and events
+----------------------
+
+You describe a search in the job window (``JOB_CTRL`` to ``JOB_THRESHOLDS``) and write one to
+``JOB_PUSH`` bit 0 to push it into the channel manager's queue of eight. The push takes a copy of
+the window, so you can write the next job at once, and the window keeps its values. A push into a
+full queue is dropped, counts in ``MGR_JOBS.REFUSED_COUNT`` and sets ``IRQ_STATUS.JOB_REFUSED``.
+``MGR_JOBS.LEVEL`` gives the jobs waiting. A host job always has ``reacq`` and ``gen`` zero.
+
+The event window (``EVENT_HEAD`` to ``EVENT_NOISE``) shows the oldest event of the manager's event
+queue, read live. ``EVENT_HEAD.VALID`` tells whether there is one. You read the words you need and
+then write one to ``EVENT_POP`` bit 0, which drops the event, so the window shows the next one from
+the cycle after the pop. Every event that enters the queue sets ``IRQ_STATUS.MGR_EVENT``, and
+``MGR_EVENTS.DROP_COUNT`` counts the events lost to a full queue. The result words are meaningful
+for a ``RESULT`` event and zero for the other kinds. The kinds are listed in the channel manager's
+section.
+
+Write-only strobes
+------------------
+
+``ACQ_CLEAR``, ``PPS_STEER``, ``TMARK_ACK``, ``JOB_PUSH`` and ``EVENT_POP`` act when a write has bit
+0 set and byte 0 strobed, and they read zero. Each gives a one-cycle pulse in the cycle after the
+write is carried out. ``ACQ_CLEAR`` clears the acquisition counters. ``PPS_STEER`` makes the timing
+unit take the 1PPS settings (``PPS_CTRL``, ``PPS_FIRST_LO``, ``PPS_FIRST_HI``, ``PPS_PERIOD`` and
+``PPS_CORRECTION``) at the next second, so you write all of them first. ``TMARK_ACK`` clears
+``TMARK_STATUS.PENDING`` and ``OVERRUN``. ``PPS_STEER`` and ``TMARK_ACK`` do nothing in a build
+without timing ports.
+
 Interrupts
 ----------
 
@@ -95,6 +130,25 @@ cycle wins, so the bit stays set and the event is never lost, and an event in th
 cleared by the write. The ``irq`` output is the OR over all bits of ``IRQ_STATUS`` AND
 ``IRQ_ENABLE``. It is registered, so it follows a change of either by one cycle. The register file
 raises ``CMD_ERROR`` itself for a refused commit, in addition to the manager's own command errors.
+
+Verification
+------------
+
+The register file's testbench (``dv/unit/regfile``) runs three tests in both builds under the
+simulator and under Verilator, with the bound checker's assertions on. Its register model is
+generated from the same map as the header and these tables.
+
+===================  ===========================================================================
+test                 what it checks
+===================  ===========================================================================
+``regfile_map``      reset values, status inputs, read-write masks, partial strobes, unmapped
+                     addresses, absent registers, every bank word, an access in the first cycle
+                     after reset
+``regfile_race``     a read and a write in one cycle, commits, refused commits, interrupts, resets
+                     in mid-transfer
+``regfile_strobes``  every write-only strobe, the job window and push, the event window and the new
+                     interrupt bits, at the offsets and shifts of the C header
+===================  ===========================================================================
 
 Register tables
 ---------------
@@ -139,6 +193,11 @@ offset  register       access  bits   field              reset       description
                                10     LOSS_OF_LOCK       0
                                11     CMD_ERROR          0
                                12     TIME_MARK          0
+                               13     ACQ_DONE           0
+                               14     JOB_REFUSED        0
+                               15     SEC_SYNC           0
+                               16     MGR_EVENT          0
+                               17     PPS                0
 0x0024  IRQ_ENABLE     RW      0      SAMPLE_ERROR       0           Interrupt enable, same bit layout as IRQ_STATUS
                                1      REALIGN            0
                                2      CODEGEN_READY      0
@@ -152,8 +211,14 @@ offset  register       access  bits   field              reset       description
                                10     LOSS_OF_LOCK       0
                                11     CMD_ERROR          0
                                12     TIME_MARK          0
+                               13     ACQ_DONE           0
+                               14     JOB_REFUSED        0
+                               15     SEC_SYNC           0
+                               16     MGR_EVENT          0
+                               17     PPS                0
 0x0028  CMD_COMMIT     WO      5:0    CHANNEL            0           Channel whose bank is sent
                                10:8   OP                 0           Command code (NOP 0, START 1, STOP 2, RELEASE 3, MOVE 4, LOOP 5)
+                               11     RATES              0           With LOOP, send the bank's rates instead of its loop settings
 0x002C  CMD_STATUS     W1C     0      BUSY               0           A commit is being read out or waits for the manager (read-only)
                                1      REFUSED            0           A commit arrived while busy and was dropped (write one to clear)
 ======  =============  ======  =====  =================  ==========  ===============================================================================
@@ -206,29 +271,66 @@ offset  register     access  bits   field  reset  description
 Loop engine
 ~~~~~~~~~~~
 
-======  ================  ======  =====  =======  =========  ===================================================================
-offset  register          access  bits   field    reset      description
-======  ================  ======  =====  =======  =========  ===================================================================
-0x0240  LOOP_APPLY_DELAY  RW      15:0   DELAY    240 or 96  Samples from a dump to its update (240 survey, 96 lite after reset)
-0x0244  LOOP_ITEM_COUNT   RO      31:0   COUNT    0          Items processed
-0x0248  LOOP_LATENCY      RO      15:0   MAX      0          Worst item latency
-0x024C  LOOP_COUNTS       RO      15:0   LOSS     0          Loss-of-lock and discarded-item counts
-                                  31:16  DISCARD  0
-======  ================  ======  =====  =======  =========  ===================================================================
+======  ================  ======  =====  =========  =========  ===================================================================
+offset  register          access  bits   field      reset      description
+======  ================  ======  =====  =========  =========  ===================================================================
+0x0240  LOOP_APPLY_DELAY  RW      15:0   DELAY      240 or 96  Samples from a dump to its update (240 survey, 96 lite after reset)
+0x0244  LOOP_ITEM_COUNT   RO      31:0   COUNT      0          Items processed
+0x0248  LOOP_LATENCY      RO      15:0   MAX        0          Worst item latency
+0x024C  LOOP_COUNTS       RO      15:0   LOSS       0          Loss-of-lock and discarded-item counts
+                                  31:16  DISCARD    0
+0x0250  LOOP_SYNC_CTRL    RW      0      ENABLE     0          Secondary-code synchronizer settings
+                                  15:8   SIGNS      0          Signs N per search, 1 to 128
+                                  23:16  THRESHOLD  0          Lowest best score that is accepted
+                                  31:24  MARGIN     0          Least lead of the best score over the runner-up
+0x0254  LOOP_SYNC_COUNTS  RO      15:0   FOUND      0          Synchronizer searches that found and failed
+                                  31:16  FAILED     0
+0x0258  LOOP_SYNC_STALE   RO      15:0   COUNT      0          Synchronizer results dropped for a stale generation
+0x025C  LOOP_SYNC_LAST    RO      5:0    CHANNEL    0          Last synchronizer result
+                                  6      FOUND      0
+                                  7      POLARITY   0
+                                  15:8   GEN        0
+                                  26:16  OFFSET     0
+0x0260  LOOP_SYNC_SCORES  RO      7:0    BEST       0          Scores of the last synchronizer result
+                                  15:8   SECOND     0
+======  ================  ======  =====  =========  =========  ===================================================================
 
 Channel manager
 ~~~~~~~~~~~~~~~
 
-======  =============  ======  ====  ===========  =====  =====================================
-offset  register       access  bits  field        reset  description
-======  =============  ======  ====  ===========  =====  =====================================
-0x0280  MGR_ACTIVE_LO  RO      31:0  CHANNELS     0      Active channels 31:0
-0x0284  MGR_ACTIVE_HI  RO      15:0  CHANNELS     0      Active channels 47:32
-0x0288  MGR_REACQ_LO   RO      31:0  CHANNELS     0      Reacquisition pending, channels 31:0
-0x028C  MGR_REACQ_HI   RO      15:0  CHANNELS     0      Reacquisition pending, channels 47:32
-0x0290  MGR_STATUS     RO      15:0  ERROR_COUNT  0      Refused commands and busy flag
-                               16    BUSY         0
-======  =============  ======  ====  ===========  =====  =====================================
+======  =================  ======  =====  ===============  =====  =====================================================================
+offset  register           access  bits   field            reset  description
+======  =================  ======  =====  ===============  =====  =====================================================================
+0x0280  MGR_ACTIVE_LO      RO      31:0   CHANNELS         0      Active channels 31:0
+0x0284  MGR_ACTIVE_HI      RO      15:0   CHANNELS         0      Active channels 47:32
+0x0288  MGR_REACQ_LO       RO      31:0   CHANNELS         0      Reacquisition pending, channels 31:0
+0x028C  MGR_REACQ_HI       RO      15:0   CHANNELS         0      Reacquisition pending, channels 47:32
+0x0290  MGR_STATUS         RO      15:0   ERROR_COUNT      0      Refused commands and busy flag
+                                   16     BUSY             0
+0x0294  MGR_JOBS           RO      3:0    LEVEL            0      Jobs waiting in the queue, 0 to 8
+                                   31:16  REFUSED_COUNT    0      Pushes refused by a full queue
+0x0298  MGR_EVENTS         RO      15:0   DROP_COUNT       0      Events lost to a full event queue
+                                   16     VALID            0      The event window holds an event
+0x02A0  HANDOFF_SETUP      RW      7:0    CODE_SPACING     0      Tap spacings of a handed-off channel
+                                   15:8   SUBC_SPACING     0
+0x02A4  HANDOFF_LOOP_CFG0  RW      15:0   PLL_K1           0      PLL gains of a handed-off channel
+                                   31:16  PLL_K2           0
+0x02A8  HANDOFF_LOOP_CFG1  RW      15:0   PLL_K3           0      PLL and FLL gains of a handed-off channel
+                                   31:16  FLL_K1           0
+0x02AC  HANDOFF_LOOP_CFG2  RW      15:0   FLL_K2           0      FLL and DLL gains of a handed-off channel
+                                   31:16  DLL_K1           0
+0x02B0  HANDOFF_LOOP_CFG3  RW      15:0   SLL_K1           0      SLL gain of a handed-off channel
+0x02B4  HANDOFF_LOCK_CFG   RW      3:0    COHERENT_EPOCHS  0      Integration, lock detection and reacquisition of a handed-off channel
+                                   11:4   LOCK_COUNT       0
+                                   12     REACQUIRE        0
+                                   13     STREAM_MODE      0
+                                   31:16  CN0_LOCK_MIN     0
+0x02B8  REACQ_SEARCH       RW      3:0    COARSE_BINS      0      Coarse bins, snapshots and power shift of a reacquisition search
+                                   6:4    NONCOH_COUNT     0
+                                   12:8   POWER_SHIFT      0
+0x02BC  REACQ_THRESHOLDS   RW      15:0   T1               0      Peak over noise mean, unsigned 8.8
+                                   31:16  T2               0      Peak over runner-up, unsigned 8.8
+======  =================  ======  =====  ===============  =====  =====================================================================
 
 Measurement epochs
 ~~~~~~~~~~~~~~~~~~
@@ -292,20 +394,110 @@ offset  register      access  bits  field       reset  description
 
 In a build without timing ports (survey) these registers read zero and ignore writes.
 
-======  ===============  ======  =====  =======  =====  =========================================================================
-offset  register         access  bits   field    reset  description
-======  ===============  ======  =====  =======  =====  =========================================================================
-0x0580  PPS_CTRL         RW      0      ENABLE   0      1PPS enable, sub-sample cycle and width
-                                 12:8   CYCLE    0      Core cycle of the slot at which the pulse rises
-                                 31:16  WIDTH    0      Pulse width in core cycles
-0x0584  PPS_FIRST_LO     RW      31:0   SAMPLE   0      First pulse 31:0
-0x0588  PPS_FIRST_HI     RW      15:0   SAMPLE   0      First pulse 47:32
-0x058C  PPS_PERIOD       RW      31:0   SAMPLES  0      Pulse period in samples
-0x0590  TMARK_SAMPLE_LO  RO      31:0   SAMPLE   0      Time-mark sample 31:0. Reading it latches bits 47:32 into TMARK_SAMPLE_HI
-0x0594  TMARK_SAMPLE_HI  RO      15:0   SAMPLE   0      Time-mark sample 47:32 as latched
-0x0598  TMARK_STATUS     RO      4:0    CYCLE    0      Time-mark slot cycle and count
-                                 31:16  COUNT    0
-======  ===============  ======  =====  =======  =====  =========================================================================
+======  ===============  ======  =====  ========  =====  =========================================================================
+offset  register         access  bits   field     reset  description
+======  ===============  ======  =====  ========  =====  =========================================================================
+0x0580  PPS_CTRL         RW      0      ENABLE    0      1PPS enable, sub-sample cycle and width
+                                 1      POLARITY  0      One gives an active-low pulse
+                                 12:8   CYCLE     0      Core cycle of the slot at which the pulse rises
+                                 31:16  WIDTH     0      Pulse width in core cycles
+0x0584  PPS_FIRST_LO     RW      31:0   SAMPLE    0      First pulse 31:0
+0x0588  PPS_FIRST_HI     RW      15:0   SAMPLE    0      First pulse 47:32
+0x058C  PPS_PERIOD       RW      31:0   SAMPLES   0      Pulse period in samples
+0x0590  TMARK_SAMPLE_LO  RO      31:0   SAMPLE    0      Time-mark sample 31:0. Reading it latches bits 47:32 into TMARK_SAMPLE_HI
+0x0594  TMARK_SAMPLE_HI  RO      15:0   SAMPLE    0      Time-mark sample 47:32 as latched
+0x0598  TMARK_STATUS     RO      4:0    CYCLE     0      Time-mark slot cycle, state and count
+                                 8      PENDING   0      A mark waits for TMARK_ACK
+                                 9      OVERRUN   0      A second mark came before TMARK_ACK
+                                 31:16  COUNT     0
+0x059C  PPS_CORRECTION   RW      15:0   CYCLES    0      Signed core cycles added to each second
+0x05A0  PPS_STEER        WO      0      STEER     0      Write one to take the 1PPS settings at the next second
+0x05A4  TMARK_ACK        WO      0      ACK       0      Write one to clear PENDING and OVERRUN
+0x05A8  PPS_COUNT        RO      31:0   COUNT     0      Pulses given
+0x05AC  PPS_LAST_LO      RO      31:0   SAMPLE    0      Last pulse sample 31:0. Reading it latches bits 47:32 into PPS_LAST_HI
+0x05B0  PPS_LAST_HI      RO      15:0   SAMPLE    0      Last pulse sample 47:32 as latched
+0x05B4  PPS_LAST_CYCLE   RO      4:0    CYCLE     0      Core cycle of the slot at which the last pulse rose
+======  ===============  ======  =====  ========  =====  =========================================================================
+
+Acquisition engine
+~~~~~~~~~~~~~~~~~~
+
+======  =================  ======  ====  ===============  =====  ==============================================
+offset  register           access  bits  field            reset  description
+======  =================  ======  ====  ===============  =====  ==============================================
+0x0600  ACQ_CTRL           RW      0     ENABLE           0      Search engine enable
+0x0604  ACQ_CLEAR          WO      0     COUNTERS         0      Write one to clear the acquisition counters
+0x0608  ACQ_STATUS         RO      0     BUSY             0      A search pass is running
+                                   1     JOB_ACTIVE       0      A job is accepted and not finished
+                                   3:2   BANK_FROZEN      0      Snapshot banks held for searching
+                                   4     CAPTURE_ANTENNA  0      Antenna of the capturing bank
+0x060C  ACQ_ACCUM_CYCLES   RO      31:0  COUNT            0      Cycles in which the array accumulated a sample
+0x0610  ACQ_ACTIVE_CYCLES  RO      31:0  COUNT            0      Cycles from job acceptance to result
+0x0614  ACQ_PASSES         RO      31:0  COUNT            0      Search passes done
+0x0618  ACQ_JOBS_DONE      RO      15:0  COUNT            0      Jobs finished
+======  =================  ======  ====  ===============  =====  ==============================================
+
+Search job window
+~~~~~~~~~~~~~~~~~
+
+======  ==============  ======  =====  ============  =====  ======================================================
+offset  register        access  bits   field         reset  description
+======  ==============  ======  =====  ============  =====  ======================================================
+0x0640  JOB_CTRL        RW      7:0    TAG           0      Host label returned with the result
+                                8      ANTENNA       0
+                                9      NEW_SNAPSHOT  0      Search a new snapshot rather than reuse the frozen one
+                                10     HANDOFF       0      Start a channel from a passing result
+                                11     AUTO_ASSIGN   0      Take the lowest free channel rather than CHANNEL
+                                21:16  CHANNEL       0      Channel started when AUTO_ASSIGN is clear
+0x0644  JOB_PILOT_CODE  RW      12:0   W             0      Pilot primary code Weil index and phase
+                                29:16  P             0
+0x0648  JOB_DATA_CODE   RW      12:0   W             0      Data primary code Weil index and phase
+                                29:16  P             0
+0x064C  JOB_SEC_CODE    RW      10:0   W             0      Pilot secondary code Weil index and phase
+                                27:16  P             0
+0x0650  JOB_DOPPLER     RW      15:0   CENTRE        0      Centre Doppler, signed fine bins of 62.5 Hz
+                                19:16  COARSE_BINS   0      Coarse bins of 1 kHz, 1 to 11
+0x0654  JOB_BLOCKS      RW      8:0    FIRST         0      Code blocks searched
+                                24:16  LAST          0
+0x0658  JOB_SEARCH      RW      2:0    NONCOH_COUNT  0      Snapshots summed, 1 to 4
+                                12:8   POWER_SHIFT   0      Right shift of each bin power
+0x065C  JOB_THRESHOLDS  RW      15:0   T1            0      Peak over noise mean, unsigned 8.8
+                                31:16  T2            0      Peak over runner-up, unsigned 8.8
+0x0660  JOB_PUSH        WO      0      PUSH          0      Write one to push the window into the job queue
+======  ==============  ======  =====  ============  =====  ======================================================
+
+Event window
+~~~~~~~~~~~~
+
+======  =================  ======  =====  ==========  =====  =====================================================
+offset  register           access  bits   field       reset  description
+======  =================  ======  =====  ==========  =====  =====================================================
+0x0680  EVENT_HEAD         RO      0      VALID       0      The window holds an event
+                                   6:4    KIND        0      RESULT 0, STARTED 1, LOST 2, RELEASED 3, NO_CHANNEL 4
+                                   13:8   CHANNEL     0
+                                   23:16  GEN         0
+0x0684  EVENT_JOB          RO      7:0    TAG         0      Search that the event reports
+                                   8      PASS        0      The ratio tests passed
+                                   9      ANTENNA     0
+                                   10     REACQ       0      Reacquisition search
+0x0688  EVENT_N0_LO        RO      31:0   SAMPLE      0      Sample n0 of the searched snapshot, bits 31:0
+0x068C  EVENT_N0_HI        RO      15:0   SAMPLE      0      Sample n0 bits 47:32 and its fraction
+                                   31:24  FRAC        0      Fraction of n0, 2^-8 sample
+0x0690  EVENT_PEAK0_POWER  RO      31:0   POWER       0      Power of peak 1
+0x0694  EVENT_PEAK0_PLACE  RO      15:0   CODE_PHASE  0      Quarter chips at n0
+                                   31:16  DOPPLER     0      Signed fine bins
+0x0698  EVENT_PEAK1_POWER  RO      31:0   POWER       0      Power of peak 2
+0x069C  EVENT_PEAK1_PLACE  RO      15:0   CODE_PHASE  0      Quarter chips at n0
+                                   31:16  DOPPLER     0      Signed fine bins
+0x06A0  EVENT_PEAK2_POWER  RO      31:0   POWER       0      Power of peak 3
+0x06A4  EVENT_PEAK2_PLACE  RO      15:0   CODE_PHASE  0      Quarter chips at n0
+                                   31:16  DOPPLER     0      Signed fine bins
+0x06A8  EVENT_PEAK3_POWER  RO      31:0   POWER       0      Power of peak 4
+0x06AC  EVENT_PEAK3_PLACE  RO      15:0   CODE_PHASE  0      Quarter chips at n0
+                                   31:16  DOPPLER     0      Signed fine bins
+0x06B0  EVENT_NOISE        RO      31:0   MEAN        0      Noise mean of the search
+0x06B4  EVENT_POP          WO      0      POP         0      Write one to drop the oldest event
+======  =================  ======  =====  ==========  =====  =====================================================
 
 Channel shadow banks
 ~~~~~~~~~~~~~~~~~~~~
@@ -314,17 +506,17 @@ There are 48 copies at 0x1000 + ch x 0x40.
 The offsets below are those of copy 0.
 Banks at and above the build's channel count read zero and ignore writes.
 
-======  =================  ======  =====  ===============  =====  =================================================
+======  =================  ======  =====  ===============  =====  ===========================================================================================
 offset  register           access  bits   field            reset  description
-======  =================  ======  =====  ===============  =====  =================================================
+======  =================  ======  =====  ===============  =====  ===========================================================================================
 0x1000  CH_REF_SAMPLE_LO   RW      31:0   SAMPLE           none   Reference sample 31:0 (START)
 0x1004  CH_REF_SAMPLE_HI   RW      15:0   SAMPLE           none   Reference sample 47:32
-0x1008  CH_MOVE_SAMPLE_LO  RW      31:0   SAMPLE           none   Move sample 31:0 (MOVE)
+0x1008  CH_MOVE_SAMPLE_LO  RW      31:0   SAMPLE           none   Move sample 31:0 (MOVE), apply sample of a rate write
 0x100C  CH_MOVE_SAMPLE_HI  RW      15:0   SAMPLE           none   Move sample 47:32
 0x1010  CH_REF_CODE        RW      13:0   CHIP             none   Chip index 0 to 10229
                                    19:16  MS               none   Millisecond index, not used by the manager
                                    30:20  SEC              none   Secondary index 0 to 1799
-0x1014  CH_REF_CODE_FRAC   RW      31:0   FRAC             none   Chip fraction at the reference sample, 2^-32 chip
+0x1014  CH_REF_CODE_FRAC   RW      31:0   FRAC             none   Chip fraction at the reference sample, 2^-32 chip. A rate write takes the code rate from it
 0x1018  CH_CARR_RATE       RW      31:0   RATE             none   Carrier rate, signed, 2^-32 cycle per sample
 0x101C  CH_DATA_CODE       RW      12:0   W                none   Data primary code Weil index and phase
                                    29:16  P                none
@@ -342,8 +534,9 @@ offset  register           access  bits   field            reset  description
 0x1034  CH_LOOP_CFG2       RW      15:0   FLL_K2           none   FLL and DLL gains
                                    31:16  DLL_K1           none
 0x1038  CH_LOOP_CFG3       RW      15:0   SLL_K1           none   SLL gain
-0x103C  CH_LOCK_CFG        RW      3:0    COHERENT_EPOCHS  none   Integration, lock detection and reacquisition
+0x103C  CH_LOCK_CFG        RW      3:0    COHERENT_EPOCHS  none   Integration, lock detection, reacquisition and dump streaming
                                    11:4   LOCK_COUNT       none
                                    12     REACQUIRE        none
+                                   13     STREAM_MODE      none
                                    31:16  CN0_LOCK_MIN     none
-======  =================  ======  =====  ===============  =====  =================================================
+======  =================  ======  =====  ===============  =====  ===========================================================================================

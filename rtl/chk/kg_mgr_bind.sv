@@ -17,7 +17,7 @@ bind kg_chan_mgr kg_mgr_chk #(
     .loop_data        (loop_cmds.data),
     .loss_ready       (loss_events.ready),
     .pipe_count       (pipe_count),
-    .s1_valid         (s1_valid),
+    .s1_valid         (s2_valid),
     .side_push_ready  (side_push_ready),
     .side_pop_valid   (side_pop_valid),
     .handoff_out_valid(handoff_out_valid),
@@ -28,13 +28,25 @@ bind kg_chan_mgr kg_mgr_chk #(
     .active           (active),
     .allocated        (allocated),
     .reacq_pending    (reacq_pending),
-    .release_pending  (release_pending)
+    .reacq_search     (reacq_search),
+    .release_pending  (release_pending),
+    .sample_n         (slot.sample_n),
+    .job_valid        (acq_jobs.valid),
+    .job_ready        (acq_jobs.ready),
+    .job_data         (acq_jobs.data),
+    .host_job_ready   (host_jobs.ready),
+    .result_ready     (acq_results.ready)
 );
 
 bind kg_timing kg_mgr_timing_chk u_timing_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .pps_enable     (pps_cfg.enable),
-    .pps_out        (pps_out),
-    .time_mark_event(time_mark_event)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .pps_enable       (pps_cfg.enable),
+    .pps_polarity     (pps_cfg.polarity),
+    .pps_width        (pps_cfg.width),
+    .pps_out          (pps_out),
+    .pps_event        (pps_event),
+    .time_mark_event  (time_mark_event),
+    .time_mark_pending(time_mark_status.pending),
+    .time_mark_overrun(time_mark_status.overrun)
 );

@@ -32,8 +32,18 @@ module kg_mgr_chk
     input logic      [NUM_CHANNELS-1:0] active,
     input logic      [NUM_CHANNELS-1:0] allocated,
     input logic      [NUM_CHANNELS-1:0] reacq_pending,
-    input logic      [NUM_CHANNELS-1:0] release_pending
+    input logic      [NUM_CHANNELS-1:0] reacq_search,
+    input logic      [NUM_CHANNELS-1:0] release_pending,
+    input sample_n_t                    sample_n,
+    input logic                         job_valid,
+    input logic                         job_ready,
+    input acq_job_t                     job_data,
+    input logic                         host_job_ready,
+    input logic                         result_ready
 );
+
+  // Least lead of a START over the sample in which the lane takes it
+  localparam int MIN_START_LEAD = (128 + 2 * CYCLES_PER_SAMPLE - 1) / CYCLES_PER_SAMPLE;
 
   // Hold outputs until taken
   a_lane_stable :
@@ -50,9 +60,27 @@ module kg_mgr_chk
       loop_data
   ));
 
+  a_job_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && job_valid && !job_ready |=> job_valid && $stable(
+      job_data
+  ));
+
   // Refuse transfers in reset
   a_host_reset :
-  assert property (@(posedge clk) !rst_n |=> !host_ready && !loss_ready);
+  assert property (@(posedge clk) !rst_n |=> !host_ready && !loss_ready && !host_job_ready && !result_ready && !job_valid);
+
+  // No start is ever late, and no other command is taken after its apply sample
+  a_start_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid && lane_ready && lane_payload.op == CMD_START |->
+      lane_apply_sample >= sample_n + SAMPLE_N_W'(MIN_START_LEAD));
+
+  a_cmd_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_valid && lane_ready |-> lane_apply_sample > sample_n);
+
+  // Host jobs are always taken out of reset
+  a_job_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> host_job_ready);
 
   // Credits keep every queue from filling
   a_credit_bound :
@@ -80,6 +108,12 @@ module kg_mgr_chk
   a_pending_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n) (reacq_pending & release_pending) == '0);
 
+  a_search_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) (reacq_pending & reacq_search) == '0);
+
+  a_search_active :
+  assert property (@(posedge clk) disable iff (!rst_n) (reacq_search & ~active) == '0);
+
   // Every start carries sub-dumps
   a_start_sub_dump :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -91,5 +125,8 @@ module kg_mgr_chk
 
   c_credit_full :
   cover property (@(posedge clk) disable iff (!rst_n) int'(pipe_count) == MAX_IN_FLIGHT);
+
+  c_reacq_job :
+  cover property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready && job_data.reacq);
 
 endmodule

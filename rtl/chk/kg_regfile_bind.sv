@@ -20,7 +20,13 @@ bind kg_regfile kg_regfile_chk u_regfile_chk (
     .commit_refuse(commit_refuse),
     .write_commit (write_commit),
     .irq_status   (irq_status),
-    .irq_events   (irq_events)
+    .irq_events   (irq_events),
+    .job_valid    (host_jobs.valid),
+    .job_ready    (host_jobs.ready),
+    .event_pop    (event_pop_pulse),
+    .counter_clear(acq_clear_pulse),
+    .steer_write  (steer_pulse),
+    .time_mark_ack(tmark_ack_pulse)
 );
 
 bind kg_regfile_banks kg_regfile_banks_chk u_regfile_banks_chk (

@@ -22,14 +22,18 @@ module kg_regfile_chk
     input logic                        commit_refuse,
     input logic                        write_commit,
     input logic      [    NUM_IRQ-1:0] irq_status,
-    input logic      [    NUM_IRQ-1:0] irq_events
+    input logic      [    NUM_IRQ-1:0] irq_events,
+    input logic                        job_valid,
+    input logic                        job_ready,
+    input logic                        event_pop,
+    input logic                        counter_clear,
+    input logic                        steer_write,
+    input logic                        time_mark_ack
 );
 
   // Hold responses until taken
   a_b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && bvalid && !bready |=> bvalid && $stable(
-      bresp
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && bvalid && !bready |=> bvalid && $stable(bresp));
 
   a_r_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && rvalid && !rready |=> rvalid && $stable(
@@ -53,9 +57,20 @@ module kg_regfile_chk
 
   // No event is lost
   a_event_sets :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && 1'b1 |=> (($past(
-      irq_events
-  ) & ~irq_status) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && 1'b1 |=> (($past(irq_events) & ~irq_status) == '0));
+
+  // A pushed job is taken at once, because the manager never holds off a push
+  a_job_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_ready);
+
+  a_job_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |=> !job_valid);
+
+  // Strobes last one cycle
+  a_strobe_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_pop || counter_clear || steer_write || time_mark_ack |=>
+      !event_pop && !counter_clear && !steer_write && !time_mark_ack);
 
   c_refuse :
   cover property (@(posedge clk) disable iff (!rst_n) commit_refuse);

@@ -9,26 +9,40 @@ module kg_chan_mgr
     input  logic               rst_n,
            kg_slot_if.sink     slot,
            kg_stream_if.sink   host_cmds,
+           kg_stream_if.sink   host_jobs,
            kg_update_if.source lane_cmd,
            kg_stream_if.source loop_cmds,
            kg_stream_if.sink   loss_events,
+           kg_stream_if.source acq_jobs,
+    output acq_hint_t          acq_hint,
+           kg_stream_if.sink   acq_results,
+    input  handoff_cfg_t       handoff_cfg,
+    input  reacq_cfg_t         reacq_cfg,
+    input  logic               event_pop,
     output mgr_status_t        status,
-    output logic               cmd_error_event
+    output logic               cmd_error_event,
+    output logic               job_refused_event,
+    output logic               mgr_event
 );
 
-  // Eight STARTs to one lane need 3,072 cycles of code-fetch loads, so the margin covers that burst
-  localparam int START_MARGIN = 512;
+  // Start scheduling, in samples. A lane takes a START at least 128 cycles before its apply slot and
+  // loads its code fetch at most once per 384 cycles.
+  localparam int MIN_START_LEAD = (128 + 2 * CYCLES_PER_SAMPLE - 1) / CYCLES_PER_SAMPLE;
+  localparam int FETCH_SAMPLES = MIN_START_LEAD + 4;
+  localparam int LOAD_SAMPLES = (384 + 2 * CYCLES_PER_SAMPLE - 1) / CYCLES_PER_SAMPLE;
+  localparam int PIPE_SAMPLES = (32 + CYCLES_PER_SAMPLE - 1) / CYCLES_PER_SAMPLE + 1;
+  localparam int STOP_LEAD = 2;
+  localparam int PREDICT_AHEAD = 8;
   localparam int MOVE_MIN_AHEAD = 64;
   localparam int DELTA_W = 24;
-  // A MOVE holds the lane's command register until it applies, and commands queued behind a
-  // command for that channel wait, so its lead is kept short enough for the lane to correct them.
+  // A MOVE holds the lane's command register until it applies, so its lead is kept short
   localparam int MOVE_AHEAD_W = 8;
   localparam int MAX_IN_FLIGHT = 4;
   localparam int LEVEL_W = $clog2(MAX_IN_FLIGHT + 1);
   localparam int COUNT_MAX = (1 << COUNT_W) - 1;
   localparam int INDEX_W = $clog2(NUM_CHANNELS);
-
   localparam int INDEX_SPAN = 1 << INDEX_W;
+  localparam int LANE_SPAN = 1 << LANE_W;
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -37,8 +51,17 @@ module kg_chan_mgr
     ACTION_START,
     ACTION_STOP,
     ACTION_MOVE,
-    ACTION_SETTINGS
+    ACTION_SETTINGS,
+    ACTION_RATES,
+    ACTION_PREDICT
   } action_e;
+
+  typedef enum logic [1:0] {
+    SOURCE_HOST,
+    SOURCE_RELEASE,
+    SOURCE_HANDOFF,
+    SOURCE_PREDICT
+  } source_e;
 
   typedef struct packed {
     action_e                       action;
@@ -47,6 +70,8 @@ module kg_chan_mgr
     logic [ANTENNA_W-1:0]          antenna;
     sample_n_t                     apply_sample;
     logic signed [CARR_RATE_W-1:0] carr_rate;
+    logic [CODE_RATE_W-1:0]        code_rate;
+    logic                          phase_ok;
     primary_code_t                 data_code;
     primary_code_t                 pilot_code;
     secondary_code_t               sec_code;
@@ -63,6 +88,17 @@ module kg_chan_mgr
     lane_cmd_t payload;
   } lane_item_t;
 
+  typedef struct packed {
+    primary_code_t   pilot_code;
+    primary_code_t   data_code;
+    secondary_code_t sec_code;
+  } codes_t;
+
+  typedef struct packed {
+    sample_n_t                     epoch_sample;
+    logic signed [CARR_RATE_W-1:0] carr_rate;
+  } loss_info_t;
+
   // Port enable
   logic port_enable;
 
@@ -78,6 +114,7 @@ module kg_chan_mgr
   logic [NUM_CHANNELS-1:0] antenna;
   logic [NUM_CHANNELS-1:0] reacquire;
   logic [NUM_CHANNELS-1:0] reacq_pending;
+  logic [NUM_CHANNELS-1:0] reacq_search;
   logic [NUM_CHANNELS-1:0] release_pending;
 
   // Read through copies padded to the index range, so no read passes the end
@@ -85,20 +122,19 @@ module kg_chan_mgr
   logic [  INDEX_SPAN-1:0] active_read;
   logic [  INDEX_SPAN-1:0] antenna_read;
   logic [  INDEX_SPAN-1:0] reacquire_read;
+  logic [  INDEX_SPAN-1:0] search_read;
 
   assign gen_read = (INDEX_SPAN * GEN_W)'(gen);
   assign active_read = INDEX_SPAN'(active);
   assign antenna_read = INDEX_SPAN'(antenna);
   assign reacquire_read = INDEX_SPAN'(reacquire);
+  assign search_read = INDEX_SPAN'(reacq_search);
 
   // Release requests, lowest channel first
   logic release_any;
   channel_t release_channel;
-  // The free pick waits for the acquisition results, which will assign channels from it
-  /* verilator lint_off UNUSEDSIGNAL */
   logic free_any;
   channel_t free_channel;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   kg_mgr_first_set #(
       .WIDTH(NUM_CHANNELS)
@@ -117,7 +153,194 @@ module kg_chan_mgr
       .index(free_channel)
   );
 
+  // Reacquisition requests, round-robin from the channel after the last one served
+  logic [NUM_CHANNELS-1:0] reacq_upper;
+  logic reacq_upper_any;
+  channel_t reacq_upper_channel;
+  logic reacq_any;
+  channel_t reacq_low_channel;
+  channel_t reacq_channel;
+  index_t reacq_pointer;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) reacq_upper[c] = reacq_pending[c] && (c >= int'(reacq_pointer));
+  end
+
+  kg_mgr_first_set #(
+      .WIDTH(NUM_CHANNELS)
+  ) u_reacq_upper (
+      .bits (reacq_upper),
+      .found(reacq_upper_any),
+      .index(reacq_upper_channel)
+  );
+
+  kg_mgr_first_set #(
+      .WIDTH(NUM_CHANNELS)
+  ) u_reacq_low (
+      .bits (reacq_pending),
+      .found(reacq_any),
+      .index(reacq_low_channel)
+  );
+
+  assign reacq_channel = reacq_upper_any ? reacq_upper_channel : reacq_low_channel;
+
+  // Per-channel codes and loss data for reacquisition, in arrays of the full index range so no read
+  // passes the end, and each kept under the flop limit
+  logic codes_we;
+  index_t codes_waddr;
+  codes_t codes_wdata;
+  codes_t codes_rdata;
+  logic loss_we;
+  index_t loss_waddr;
+  loss_info_t loss_wdata;
+  loss_info_t loss_rdata;
+  logic reacq_pick;
+
+  kg_ram_1r1w #(
+      .WIDTH(2 * $bits(primary_code_t)),
+      .DEPTH(INDEX_SPAN)
+  ) u_primary_codes (
+      .clk  (clk),
+      .re   (reacq_pick),
+      .raddr(index_t'(reacq_channel)),
+      .rdata({codes_rdata.pilot_code, codes_rdata.data_code}),
+      .we   (codes_we),
+      .waddr(codes_waddr),
+      .wdata({codes_wdata.pilot_code, codes_wdata.data_code})
+  );
+
+  kg_ram_1r1w #(
+      .WIDTH($bits(secondary_code_t)),
+      .DEPTH(INDEX_SPAN)
+  ) u_secondary_codes (
+      .clk  (clk),
+      .re   (reacq_pick),
+      .raddr(index_t'(reacq_channel)),
+      .rdata(codes_rdata.sec_code),
+      .we   (codes_we),
+      .waddr(codes_waddr),
+      .wdata(codes_wdata.sec_code)
+  );
+
+  kg_ram_1r1w #(
+      .WIDTH(SAMPLE_N_W),
+      .DEPTH(INDEX_SPAN)
+  ) u_loss_epochs (
+      .clk  (clk),
+      .re   (reacq_pick),
+      .raddr(index_t'(reacq_channel)),
+      .rdata(loss_rdata.epoch_sample),
+      .we   (loss_we),
+      .waddr(loss_waddr),
+      .wdata(loss_wdata.epoch_sample)
+  );
+
+  kg_ram_1r1w #(
+      .WIDTH(CARR_RATE_W),
+      .DEPTH(INDEX_SPAN)
+  ) u_loss_rates (
+      .clk  (clk),
+      .re   (reacq_pick),
+      .raddr(index_t'(reacq_channel)),
+      .rdata(loss_rdata.carr_rate),
+      .we   (loss_we),
+      .waddr(loss_waddr),
+      .wdata(loss_wdata.carr_rate)
+  );
+
+  // Prediction of a lost channel's code phase, one at a time
+  logic reacq_slot;
+  logic capture_fresh;
+  logic [ANTENNA_W-1:0] capture_antenna;
+  logic predict_fresh;
+  logic predict_busy;
+  logic predict_read;
+  logic predict_request;
+  logic predict_admit;
+  channel_t predict_channel;
+  gen_t predict_gen;
+  logic [ANTENNA_W-1:0] predict_antenna;
+  codes_t predict_codes;
+  loss_info_t predict_loss;
+  logic reacq_job_valid;
+  logic reacq_job_ready;
+  acq_job_t reacq_job;
+
+  assign reacq_pick = reacq_slot && reacq_any && !predict_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      predict_busy <= 1'b0;
+      predict_read <= 1'b0;
+      predict_request <= 1'b0;
+      reacq_pointer <= '0;
+    end else begin
+      predict_read <= reacq_pick;
+      if (reacq_pick) begin
+        predict_busy  <= 1'b1;
+        reacq_pointer <= (int'(reacq_channel) == NUM_CHANNELS - 1) ? '0 : index_t'(reacq_channel) + 1'b1;
+      end else if (reacq_job_valid && reacq_job_ready) begin
+        predict_busy <= 1'b0;
+      end
+      if (predict_read) predict_request <= 1'b1;
+      else if (predict_admit) predict_request <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reacq_pick) begin
+      predict_fresh <= capture_fresh && (capture_antenna == antenna_read[index_t'(reacq_channel)]);
+      predict_channel <= reacq_channel;
+      predict_gen <= gen_read[index_t'(reacq_channel)];
+      predict_antenna <= antenna_read[index_t'(reacq_channel)];
+    end
+    if (predict_read) begin
+      predict_codes <= codes_rdata;
+      predict_loss  <= loss_rdata;
+    end
+  end
+
+  // Search results
+  mgr_event_t result_event;
+  logic result_event_valid;
+  logic result_event_ready;
+  channel_t result_lookup;
+  logic search_done;
+  channel_t search_channel;
+  logic result_release;
+  logic handoff_request;
+  logic handoff_admit;
+  host_cmd_t handoff_cmd;
+  logic handoff_reacq;
+  logic handoff_no_channel;
+  gen_t handoff_gen;
+
+  kg_mgr_result u_result (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .acq_results     (acq_results),
+      .handoff_cfg     (handoff_cfg),
+      .event_valid     (result_event_valid),
+      .event_ready     (result_event_ready),
+      .event_data      (result_event),
+      .lookup_channel  (result_lookup),
+      .lookup_gen      (gen_read[index_t'(result_lookup)]),
+      .lookup_searching(search_read[index_t'(result_lookup)] && (int'(result_lookup) < NUM_CHANNELS)),
+      .free_any        (free_any),
+      .free_channel    (free_channel),
+      .search_done     (search_done),
+      .search_channel  (search_channel),
+      .release_request (result_release),
+      .start_valid     (handoff_request),
+      .start_ready     (handoff_admit),
+      .start_cmd       (handoff_cmd),
+      .start_reacq     (handoff_reacq),
+      .start_no_channel(handoff_no_channel),
+      .start_gen       (handoff_gen)
+  );
+
   // Credits for commands in flight
+  logic s0_valid;
   logic [LEVEL_W-1:0] pipe_count;
   logic [LEVEL_W-1:0] lane_level;
   logic [LEVEL_W-1:0] loop_level;
@@ -129,11 +352,13 @@ module kg_chan_mgr
   logic handoff_out_valid;
 
   assign queue_level = (lane_level > loop_level) ? lane_level : loop_level;
-  assign credit_ok = port_enable && (int'(pipe_count) + int'(queue_level) < MAX_IN_FLIGHT);
+  assign credit_ok = port_enable && !s0_valid && (int'(pipe_count) + int'(queue_level) < MAX_IN_FLIGHT);
   assign admit_release = credit_ok && release_any;
-  assign admit_host = credit_ok && !release_any && host_cmds.valid;
-  assign admit = admit_release || admit_host;
-  assign host_cmds.ready = credit_ok && !release_any;
+  assign handoff_admit = credit_ok && !release_any && handoff_request;
+  assign predict_admit = credit_ok && !release_any && !handoff_request && predict_request;
+  assign admit_host = credit_ok && !release_any && !handoff_request && !predict_request && host_cmds.valid;
+  assign admit = admit_release || handoff_admit || predict_admit || admit_host;
+  assign host_cmds.ready = credit_ok && !release_any && !handoff_request && !predict_request;
 
   always_ff @(posedge clk) begin
     if (!rst_n) pipe_count <= '0;
@@ -141,12 +366,13 @@ module kg_chan_mgr
   end
 
   // Stage 0: take a command
-  logic s0_valid;
   host_cmd_t s0_cmd;
-  logic s0_internal;
+  source_e s0_source;
+  logic s0_reacq;
+  logic s0_no_channel;
   gen_t s0_expect_gen;
   sample_n_t s0_now;
-  sample_n_t s0_start;
+  sample_n_t s0_earliest;
 
   always_ff @(posedge clk) begin
     if (!rst_n) s0_valid <= 1'b0;
@@ -154,34 +380,79 @@ module kg_chan_mgr
   end
 
   always_ff @(posedge clk) begin
+    s0_reacq <= 1'b0;
+    s0_no_channel <= 1'b0;
+    s0_expect_gen <= '0;
     if (admit_release) begin
       s0_cmd <= '0;
       s0_cmd.op <= HOST_CMD_RELEASE;
       s0_cmd.channel <= release_channel;
-      s0_internal <= 1'b1;
+      s0_source <= SOURCE_RELEASE;
       s0_expect_gen <= gen_read[index_t'(release_channel)];
+    end else if (handoff_request) begin
+      s0_cmd <= handoff_cmd;
+      s0_source <= SOURCE_HANDOFF;
+      s0_reacq <= handoff_reacq;
+      s0_no_channel <= handoff_no_channel;
+      s0_expect_gen <= handoff_gen;
+    end else if (predict_request) begin
+      s0_cmd <= '0;
+      s0_cmd.op <= HOST_CMD_NOP;
+      s0_cmd.channel <= predict_channel;
+      s0_cmd.ref_sample <= predict_loss.epoch_sample;
+      s0_cmd.carr_rate <= predict_loss.carr_rate;
+      s0_source <= SOURCE_PREDICT;
+      s0_expect_gen <= predict_gen;
     end else begin
       s0_cmd <= host_cmds.data;
-      s0_internal <= 1'b0;
-      s0_expect_gen <= '0;
+      s0_source <= SOURCE_HOST;
     end
-    s0_now   <= slot.sample_n;
-    s0_start <= slot.sample_n + SAMPLE_N_W'(START_MARGIN);
+    s0_now <= slot.sample_n;
+    s0_earliest <= slot.sample_n + SAMPLE_N_W'(PIPE_SAMPLES);
   end
 
-  // Stage 1: start sample and range checks
+  // Stage 1: book the lane port. The booking for one command is written back a cycle after the
+  // next stage reads it, so commands are admitted at most every other cycle.
   logic s1_valid;
-  // The reference sample is used up in stage 0 and the millisecond index is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
   host_cmd_t s1_cmd;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic s1_internal;
+  source_e s1_source;
+  logic s1_reacq;
+  logic s1_no_channel;
   gen_t s1_expect_gen;
-  sample_n_t s1_start;
-  logic s1_delta_ok;
-  logic [DELTA_W:0] s1_delta;
-  logic s1_ref_ok;
-  logic s1_move_ok;
+  sample_n_t s1_now;
+  sample_n_t s1_port;
+  sample_n_t s1_start_accept;
+  sample_n_t s1_base;
+  sample_n_t s1_lead;
+  sample_n_t s1_ref_early;
+  lane_t s1_lane;
+  sample_n_t sched_free;
+  sample_n_t [LANE_SPAN-1:0] lane_free;
+  lane_t s0_lane;
+  sample_n_t s0_port;
+  sample_n_t s0_start_accept;
+  sample_n_t s0_lead;
+
+  // Compare the three candidates side by side rather than in a chain
+  sample_n_t s0_lane_free;
+  logic s0_port_late;
+  logic s0_lane_late;
+
+  assign s0_lane = lane_t'(s0_cmd.channel >> SLOT_W);
+  assign s0_lane_free = lane_free[s0_lane];
+  assign s0_port_late = (sched_free > s0_earliest);
+  assign s0_lane_late = (s0_lane_free > s0_earliest) && (s0_lane_free > sched_free);
+  assign s0_port = s0_port_late ? sched_free : s0_earliest;
+  assign s0_start_accept = s0_lane_late ? s0_lane_free : s0_port;
+
+  always_comb begin
+    case (s0_cmd.op)
+      HOST_CMD_START: s0_lead = SAMPLE_N_W'(FETCH_SAMPLES);
+      HOST_CMD_STOP, HOST_CMD_RELEASE: s0_lead = SAMPLE_N_W'(STOP_LEAD);
+      HOST_CMD_MOVE, HOST_CMD_LOOP: s0_lead = '0;
+      default: s0_lead = SAMPLE_N_W'(PREDICT_AHEAD);
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) s1_valid <= 1'b0;
@@ -189,34 +460,99 @@ module kg_chan_mgr
   end
 
   always_ff @(posedge clk) begin
-    sample_n_t delta;
-    sample_n_t ahead;
-    delta = s0_start - s0_cmd.ref_sample;
-    ahead = s0_cmd.move_sample - s0_now;
     s1_cmd <= s0_cmd;
-    s1_internal <= s0_internal;
+    s1_source <= s0_source;
+    s1_reacq <= s0_reacq;
+    s1_no_channel <= s0_no_channel;
     s1_expect_gen <= s0_expect_gen;
-    s1_start <= s0_start;
-    s1_delta <= delta[DELTA_W:0];
-    s1_delta_ok <= (delta[SAMPLE_N_W-1:DELTA_W] == '0) ||
-        ((delta[SAMPLE_N_W-1:DELTA_W] == '1) && (delta[DELTA_W-1:0] != '0));
-    s1_ref_ok <= (s0_cmd.ref_chip < CHIP_IDX_W'(PRIMARY_LEN)) && (s0_cmd.ref_sec_idx < SEC_IDX_W'(SECONDARY_LEN));
-    s1_move_ok <= (ahead[SAMPLE_N_W-1:MOVE_AHEAD_W] == '0) && (ahead >= SAMPLE_N_W'(MOVE_MIN_AHEAD));
+    s1_now <= s0_now;
+    s1_port <= s0_port;
+    s1_start_accept <= s0_start_accept;
+    s1_lane <= s0_lane;
+    s1_lead <= s0_lead;
+    s1_ref_early <= s0_cmd.ref_sample - s0_lead;
+    case (s0_cmd.op)
+      HOST_CMD_START: s1_base <= s0_start_accept;
+      HOST_CMD_STOP, HOST_CMD_RELEASE: s1_base <= s0_port;
+      HOST_CMD_MOVE, HOST_CMD_LOOP: s1_base <= s0_cmd.move_sample;
+      default: s1_base <= s0_now;
+    endcase
   end
 
-  // Stage 2: decide against the channel state
+  // Every lane command is booked, accepted or not, so the bound only grows
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sched_free <= '0;
+      lane_free  <= '0;
+    end else if (s1_valid) begin
+      case (s1_cmd.op)
+        HOST_CMD_START: begin
+          sched_free <= s1_start_accept + SAMPLE_N_W'(FETCH_SAMPLES + 1);
+          lane_free[s1_lane] <= s1_start_accept + SAMPLE_N_W'(LOAD_SAMPLES);
+        end
+        HOST_CMD_STOP, HOST_CMD_RELEASE: sched_free <= s1_port + SAMPLE_N_W'(STOP_LEAD + 1);
+        HOST_CMD_MOVE: begin
+          if (s1_cmd.move_sample >= s1_port) sched_free <= s1_cmd.move_sample + 1'b1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Stage 2: offsets and range checks
+  logic s2_valid;
+  // The reference sample is used up in stage 1 and the millisecond index is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  host_cmd_t s2_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  source_e s2_source;
+  logic s2_reacq;
+  logic s2_no_channel;
+  gen_t s2_expect_gen;
+  sample_n_t s2_apply;
+  logic s2_delta_ok;
+  logic [DELTA_W:0] s2_delta;
+  logic s2_ref_ok;
+  logic s2_move_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) s2_valid <= 1'b0;
+    else s2_valid <= s1_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    sample_n_t delta;
+    sample_n_t ahead;
+    delta = s1_base - s1_ref_early;
+    ahead = s1_cmd.move_sample - s1_now;
+    s2_cmd <= s1_cmd;
+    s2_source <= s1_source;
+    s2_reacq <= s1_reacq;
+    s2_no_channel <= s1_no_channel;
+    s2_expect_gen <= s1_expect_gen;
+    s2_apply <= s1_base + s1_lead;
+    s2_delta <= delta[DELTA_W:0];
+    s2_delta_ok <= (delta[SAMPLE_N_W-1:DELTA_W] == '0) ||
+        ((delta[SAMPLE_N_W-1:DELTA_W] == '1) && (delta[DELTA_W-1:0] != '0));
+    s2_ref_ok <= (s1_cmd.ref_chip < CHIP_IDX_W'(PRIMARY_LEN)) && (s1_cmd.ref_sec_idx < SEC_IDX_W'(SECONDARY_LEN));
+    s2_move_ok <= (ahead[SAMPLE_N_W-1:MOVE_AHEAD_W] == '0) && (ahead >= SAMPLE_N_W'(MOVE_MIN_AHEAD)) &&
+        (s1_cmd.move_sample > s1_port);
+  end
+
+  // Decide against the channel state
   logic channel_ok;
   logic decide_accept;
   logic decide_error;
   logic decide_new_gen;
+  logic decide_event;
+  mgr_event_e decide_event_kind;
   action_e decide_action;
   gen_t decide_gen;
   logic [ANTENNA_W-1:0] decide_antenna;
   channel_t decide_channel;
+  index_t decide_index;
 
-  logic [INDEX_W-1:0] decide_index;
-
-  assign decide_channel = s1_cmd.channel;
+  assign decide_channel = s2_cmd.channel;
   assign decide_index = index_t'(decide_channel);
   assign channel_ok = int'(decide_channel) < NUM_CHANNELS;
 
@@ -230,36 +566,63 @@ module kg_chan_mgr
     decide_accept = 1'b0;
     decide_error = 1'b0;
     decide_new_gen = 1'b0;
+    decide_event = 1'b0;
+    decide_event_kind = MGR_EVENT_STARTED;
     decide_action = ACTION_NONE;
     decide_gen = chan_gen;
     decide_antenna = chan_antenna;
-    if (s1_valid) begin
-      case (s1_cmd.op)
-        HOST_CMD_NOP: ;
-        HOST_CMD_START: begin
-          decide_accept = channel_ok && !chan_active && (int'(s1_cmd.antenna) < NUM_ANTENNAS) && s1_ref_ok &&
-              s1_delta_ok;
+    if (s2_valid) begin
+      case (s2_source)
+        SOURCE_PREDICT: begin
+          decide_accept = 1'b1;
+          decide_action = ACTION_PREDICT;
+          decide_gen = s2_expect_gen;
+        end
+        SOURCE_HANDOFF: begin
+          if (s2_reacq) decide_accept = channel_ok && s2_delta_ok && (chan_gen == s2_expect_gen);
+          else decide_accept = channel_ok && s2_delta_ok && !s2_no_channel && !chan_active;
           decide_action = ACTION_START;
-          decide_antenna = s1_cmd.antenna;
+          decide_antenna = s2_cmd.antenna;
           decide_new_gen = 1'b1;
+          decide_event = decide_accept || !s2_reacq;
+          decide_event_kind = decide_accept ? MGR_EVENT_STARTED : MGR_EVENT_NO_CHANNEL;
         end
-        HOST_CMD_STOP, HOST_CMD_RELEASE: begin
-          decide_accept  = channel_ok && (!s1_internal || chan_gen == s1_expect_gen);
-          decide_action  = ACTION_STOP;
+        SOURCE_RELEASE: begin
+          decide_accept = channel_ok && (chan_gen == s2_expect_gen);
+          decide_action = ACTION_STOP;
           decide_new_gen = 1'b1;
+          decide_event = decide_accept;
+          decide_event_kind = MGR_EVENT_RELEASED;
         end
-        HOST_CMD_MOVE: begin
-          decide_accept  = (NUM_ANTENNAS > 1) && channel_ok && chan_active && s1_move_ok;
-          decide_action  = ACTION_MOVE;
-          decide_antenna = ~chan_antenna;
+        default: begin
+          case (s2_cmd.op)
+            HOST_CMD_NOP: ;
+            HOST_CMD_START: begin
+              decide_accept = channel_ok && !chan_active && (int'(s2_cmd.antenna) < NUM_ANTENNAS) && s2_ref_ok &&
+                  s2_delta_ok;
+              decide_action = ACTION_START;
+              decide_antenna = s2_cmd.antenna;
+              decide_new_gen = 1'b1;
+            end
+            HOST_CMD_STOP, HOST_CMD_RELEASE: begin
+              decide_accept  = channel_ok;
+              decide_action  = ACTION_STOP;
+              decide_new_gen = 1'b1;
+            end
+            HOST_CMD_MOVE: begin
+              decide_accept  = (NUM_ANTENNAS > 1) && channel_ok && chan_active && s2_move_ok;
+              decide_action  = ACTION_MOVE;
+              decide_antenna = ~chan_antenna;
+            end
+            HOST_CMD_LOOP: begin
+              decide_accept = channel_ok && chan_active;
+              decide_action = s2_cmd.rates ? ACTION_RATES : ACTION_SETTINGS;
+            end
+            default: ;
+          endcase
+          if (s2_cmd.op != HOST_CMD_NOP && !decide_accept) decide_error = 1'b1;
         end
-        HOST_CMD_LOOP: begin
-          decide_accept = channel_ok && chan_active;
-          decide_action = ACTION_SETTINGS;
-        end
-        default: ;
       endcase
-      if (s1_cmd.op != HOST_CMD_NOP && !decide_accept && !s1_internal) decide_error = 1'b1;
       if (!decide_accept) begin
         decide_action  = ACTION_NONE;
         decide_new_gen = 1'b0;
@@ -268,14 +631,16 @@ module kg_chan_mgr
     end
   end
 
-  // Loss of lock
+  // Loss of lock. The prediction uses the carrier-aided code rate and the channel's own antenna, so
+  // the event's copies of them are not read.
   logic loss_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   loss_event_t loss_event;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic loss_current;
   index_t loss_index;
 
   assign loss_index = index_t'(loss_event.channel);
-
   assign loss_events.ready = port_enable;
 
   always_ff @(posedge clk) begin
@@ -291,6 +656,15 @@ module kg_chan_mgr
       active_read[loss_index] && (gen_read[loss_index] == loss_event.gen) &&
       !(decide_new_gen && decide_channel == loss_event.channel);
 
+  assign loss_we = loss_current && reacquire_read[loss_index];
+  assign loss_waddr = loss_index;
+  assign loss_wdata = '{epoch_sample: loss_event.epoch_sample, carr_rate: loss_event.carr_rate};
+
+  // Remember the codes of every started channel
+  assign codes_we = decide_accept && channel_ok && (decide_action == ACTION_START);
+  assign codes_waddr = decide_index;
+  assign codes_wdata = '{pilot_code: s2_cmd.pilot_code, data_code: s2_cmd.data_code, sec_code: s2_cmd.sec_code};
+
   // Update channel state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -300,32 +674,44 @@ module kg_chan_mgr
       antenna <= '0;
       reacquire <= '0;
       reacq_pending <= '0;
+      reacq_search <= '0;
       release_pending <= '0;
     end else begin
-      if (admit_release) release_pending[index_t'(release_channel)] <= 1'b0;
-      if (loss_current) begin
-        if (reacquire_read[loss_index]) reacq_pending[loss_index] <= 1'b1;
-        else release_pending[loss_index] <= 1'b1;
-      end
-      if (decide_accept && channel_ok) begin
-        gen[decide_index] <= decide_gen;
-        antenna[decide_index] <= decide_antenna;
-        case (decide_action)
-          ACTION_START: begin
-            active[decide_index] <= 1'b1;
-            allocated[decide_index] <= 1'b1;
-            reacquire[decide_index] <= s1_cmd.loop_cfg.reacquire;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (admit_release && int'(release_channel) == c) release_pending[c] <= 1'b0;
+        if (reacq_pick && int'(reacq_channel) == c) begin
+          reacq_pending[c] <= 1'b0;
+          reacq_search[c]  <= 1'b1;
+        end
+        if (search_done && int'(search_channel) == c) begin
+          reacq_search[c] <= 1'b0;
+          if (result_release) release_pending[c] <= 1'b1;
+        end
+        if (loss_current && int'(loss_event.channel) == c) begin
+          if (!reacquire[c]) release_pending[c] <= 1'b1;
+          else if (!reacq_search[c]) reacq_pending[c] <= 1'b1;
+        end
+        if (decide_accept && int'(decide_channel) == c) begin
+          gen[c] <= decide_gen;
+          antenna[c] <= decide_antenna;
+          case (decide_action)
+            ACTION_START: begin
+              active[c] <= 1'b1;
+              allocated[c] <= 1'b1;
+              reacquire[c] <= s2_cmd.loop_cfg.reacquire;
+            end
+            ACTION_STOP: begin
+              active[c] <= 1'b0;
+              if (s2_cmd.op == HOST_CMD_RELEASE) allocated[c] <= 1'b0;
+            end
+            ACTION_SETTINGS: reacquire[c] <= s2_cmd.loop_cfg.reacquire;
+            default: ;
+          endcase
+          if (decide_new_gen) begin
+            reacq_pending[c] <= 1'b0;
+            reacq_search[c] <= 1'b0;
+            release_pending[c] <= 1'b0;
           end
-          ACTION_STOP: begin
-            active[decide_index] <= 1'b0;
-            if (s1_cmd.op == HOST_CMD_RELEASE) allocated[decide_index] <= 1'b0;
-          end
-          ACTION_SETTINGS: reacquire[decide_index] <= s1_cmd.loop_cfg.reacquire;
-          default: ;
-        endcase
-        if (decide_new_gen) begin
-          reacq_pending[decide_index]   <= 1'b0;
-          release_pending[decide_index] <= 1'b0;
         end
       end
     end
@@ -354,14 +740,16 @@ module kg_chan_mgr
     decide_side.channel = decide_channel;
     decide_side.gen = decide_gen;
     decide_side.antenna = decide_antenna;
-    decide_side.apply_sample = (decide_action == ACTION_MOVE) ? s1_cmd.move_sample : s1_start;
-    decide_side.carr_rate = s1_cmd.carr_rate;
-    decide_side.data_code = s1_cmd.data_code;
-    decide_side.pilot_code = s1_cmd.pilot_code;
-    decide_side.sec_code = s1_cmd.sec_code;
-    decide_side.code_spacing = s1_cmd.code_spacing;
-    decide_side.subc_spacing = s1_cmd.subc_spacing;
-    decide_side.cfg = s1_cmd.loop_cfg;
+    decide_side.apply_sample = s2_apply;
+    decide_side.carr_rate = s2_cmd.carr_rate;
+    decide_side.code_rate = s2_cmd.ref_code_frac;
+    decide_side.phase_ok = s2_delta_ok;
+    decide_side.data_code = s2_cmd.data_code;
+    decide_side.pilot_code = s2_cmd.pilot_code;
+    decide_side.sec_code = s2_cmd.sec_code;
+    decide_side.code_spacing = s2_cmd.code_spacing;
+    decide_side.subc_spacing = s2_cmd.subc_spacing;
+    decide_side.cfg = s2_cmd.loop_cfg;
   end
 
   kg_sync_fifo #(
@@ -370,7 +758,7 @@ module kg_chan_mgr
   ) u_side_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(s1_valid),
+      .push_valid(s2_valid),
       .push_ready(side_push_ready),
       .push_data (decide_side),
       .pop_valid (side_pop_valid),
@@ -382,18 +770,39 @@ module kg_chan_mgr
   kg_mgr_handoff u_handoff (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (s1_valid),
-      .in_carr_rate (s1_cmd.carr_rate),
-      .in_delta     (s1_delta),
-      .in_ref_chip  (s1_cmd.ref_chip),
-      .in_ref_frac  (s1_cmd.ref_code_frac),
-      .in_ref_sec   (s1_cmd.ref_sec_idx),
+      .in_valid     (s2_valid),
+      .in_carr_rate (s2_cmd.carr_rate),
+      .in_delta     (s2_delta),
+      .in_ref_chip  (s2_cmd.ref_chip),
+      .in_ref_frac  (s2_cmd.ref_code_frac),
+      .in_ref_sec   (s2_cmd.ref_sec_idx),
       .out_valid    (handoff_out_valid),
       .out_code_rate(handoff_code_rate),
       .out_chip     (handoff_chip),
       .out_frac     (handoff_frac),
       .out_ms       (handoff_ms),
       .out_sec      (handoff_sec)
+  );
+
+  // Reacquisition job from a finished prediction
+  kg_mgr_reacq_job u_reacq_job (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (handoff_out_valid && exit_side.action == ACTION_PREDICT),
+      .in_channel   (exit_side.channel),
+      .in_gen       (exit_side.gen),
+      .in_phase_ok  (exit_side.phase_ok && predict_fresh),
+      .in_chip      (handoff_chip),
+      .in_quarter   (handoff_frac[CODE_FRAC_W-1-:2]),
+      .in_carr_rate (predict_loss.carr_rate),
+      .in_antenna   (predict_antenna),
+      .in_pilot_code(predict_codes.pilot_code),
+      .in_data_code (predict_codes.data_code),
+      .in_sec_code  (predict_codes.sec_code),
+      .cfg          (reacq_cfg),
+      .out_valid    (reacq_job_valid),
+      .out_ready    (reacq_job_ready),
+      .out_job      (reacq_job)
   );
 
   // Build the outputs
@@ -443,6 +852,7 @@ module kg_chan_mgr
         loop_item.antenna = exit_side.antenna;
         loop_item.carr_rate = exit_side.carr_rate;
         loop_item.code_rate = handoff_code_rate;
+        loop_item.sec_code = exit_side.sec_code;
         loop_item.cfg = exit_side.cfg;
       end
       ACTION_STOP: begin
@@ -454,12 +864,20 @@ module kg_chan_mgr
         loop_item.kind = LOOP_ITEM_SETTINGS;
         loop_item.cfg  = exit_side.cfg;
       end
+      ACTION_RATES: begin
+        loop_item.kind = LOOP_ITEM_RATES;
+        loop_item.start_sample = exit_side.apply_sample;
+        loop_item.carr_rate = exit_side.carr_rate;
+        loop_item.code_rate = exit_side.code_rate;
+        loop_item.cfg = exit_side.cfg;
+      end
       default: ;
     endcase
   end
 
   assign lane_push = handoff_out_valid && (exit_side.action inside {ACTION_START, ACTION_STOP, ACTION_MOVE});
-  assign loop_push = handoff_out_valid && (exit_side.action inside {ACTION_START, ACTION_STOP, ACTION_SETTINGS});
+  assign loop_push = handoff_out_valid &&
+      (exit_side.action inside {ACTION_START, ACTION_STOP, ACTION_SETTINGS, ACTION_RATES});
 
   kg_sync_fifo #(
       .WIDTH($bits(lane_item_t)),
@@ -497,6 +915,57 @@ module kg_chan_mgr
       .level     (loop_level)
   );
 
+  // Search jobs
+  logic [3:0] job_level;
+  logic [COUNT_W-1:0] job_refused_count;
+
+  kg_mgr_jobs u_jobs (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .host_jobs          (host_jobs),
+      .acq_jobs           (acq_jobs),
+      .reacq_valid        (reacq_job_valid),
+      .reacq_ready        (reacq_job_ready),
+      .reacq_job          (reacq_job),
+      .reacq_waiting      (reacq_any || predict_busy),
+      .reacq_antenna      (antenna_read[index_t'(reacq_channel)]),
+      .reacq_slot         (reacq_slot),
+      .capture_fresh      (capture_fresh),
+      .capture_antenna_out(capture_antenna),
+      .sample_n           (slot.sample_n),
+      .noncoh_count       (reacq_cfg.noncoh_count),
+      .hint               (acq_hint),
+      .level              (job_level),
+      .refused_count      (job_refused_count),
+      .refused_event      (job_refused_event)
+  );
+
+  // Host event queue
+  logic event_valid;
+  mgr_event_t event_head;
+  logic [COUNT_W-1:0] event_drop_count;
+
+  kg_mgr_events u_events (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .result_valid  (result_event_valid),
+      .result_ready  (result_event_ready),
+      .result_event  (result_event),
+      .lost_valid    (loss_current),
+      .lost_kind     (MGR_EVENT_LOST),
+      .lost_channel  (loss_event.channel),
+      .lost_gen      (loss_event.gen),
+      .decide_valid  (decide_event),
+      .decide_kind   (decide_event_kind),
+      .decide_channel(decide_channel),
+      .decide_gen    (decide_gen),
+      .pop           (event_pop),
+      .head_valid    (event_valid),
+      .head          (event_head),
+      .drop_count    (event_drop_count),
+      .push_event    (mgr_event)
+  );
+
   // Status and errors
   logic [COUNT_W-1:0] error_count;
 
@@ -504,15 +973,34 @@ module kg_chan_mgr
     if (!rst_n) begin
       error_count <= '0;
       cmd_error_event <= 1'b0;
-      status <= '0;
     end else begin
       cmd_error_event <= decide_error;
       if (decide_error && error_count != COUNT_W'(COUNT_MAX)) error_count <= error_count + 1'b1;
-      status.active <= MAX_CHANNELS'(active);
-      status.reacq_pending <= MAX_CHANNELS'(reacq_pending);
-      status.cmd_error_count <= error_count;
-      status.cmd_busy <= (pipe_count != '0) || (lane_level != '0) || (loop_level != '0);
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status.active <= '0;
+      status.reacq_pending <= '0;
+      status.cmd_error_count <= '0;
+      status.cmd_busy <= 1'b0;
+      status.job_level <= '0;
+      status.job_refused_count <= '0;
+      status.event_drop_count <= '0;
+    end else begin
+      status.active <= MAX_CHANNELS'(active);
+      status.reacq_pending <= MAX_CHANNELS'(reacq_pending | reacq_search);
+      status.cmd_error_count <= error_count;
+      status.cmd_busy <= (pipe_count != '0) || (lane_level != '0) || (loop_level != '0);
+      status.job_level <= job_level;
+      status.job_refused_count <= job_refused_count;
+      status.event_drop_count <= event_drop_count;
+    end
+  end
+
+  // The event window follows the queue head in the same cycle, so a pop is seen at once
+  assign status.event_valid = event_valid;
+  assign status.event_head  = event_head;
 
 endmodule

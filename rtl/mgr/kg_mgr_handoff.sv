@@ -57,7 +57,9 @@ module kg_mgr_handoff
   logic        [21:0] quotient_rate;
   logic        [21:0] quotient_rate_4;
   logic        [32:0] quotient_prod;
-  logic        [21:0] quotient_fixed;
+  logic        [33:0] quotient_limit;
+  logic        [21:0] quotient_5;
+  logic signed [ 1:0] quotient_step;
   logic               rem_nonzero;
   logic signed [31:0] doppler_div;
   logic [CODE_RATE_W-1:0] code_rate_7, code_rate_8, code_rate_9, code_rate_10, code_rate_11;
@@ -69,7 +71,10 @@ module kg_mgr_handoff
   logic [31:0] advance_low;
   logic [23:0] advance_high;
   logic [55:0] advance;
-  logic signed [57:0] phase_fixed;
+  logic [CODE_FRAC_W-1:0] frac_11;
+  logic carry_11;
+  logic [CHIP_IDX_W-1:0] chip_11;
+  logic [OFFSET_CHIPS_W-1:0] advance_chips_11;
   logic [OFFSET_CHIPS_W-1:0] chips_offset;
   logic [CODE_FRAC_W-1:0] frac_12, frac_13, frac_14, frac_15, frac_16, frac_17, frac_18;
   logic [SEC_IDX_W-1:0] sec_11, sec_12, sec_13, sec_14, sec_15, sec_16, sec_17;
@@ -136,29 +141,43 @@ module kg_mgr_handoff
     c4 <= c3;
     quotient_rate_4 <= quotient_rate;
     quotient_prod <= 33'({quotient_rate, 10'd0}) + 33'({quotient_rate, 9'd0}) + 33'({quotient_rate, 2'd0});
+    quotient_limit <= 34'({quotient_rate, 10'd0}) + 34'({quotient_rate, 9'd0}) + 34'({quotient_rate, 2'd0}) +
+        34'(CODE_DOPPLER_DIV);
   end
 
+  // Both remainders are formed side by side, so the step is chosen without a compare after a subtract
   always_ff @(posedge clk) begin
     logic signed [33:0] remainder;
+    logic signed [34:0] excess;
     remainder = $signed({2'b00, c4.abs_rate}) - $signed({1'b0, quotient_prod});
+    excess = $signed({3'b000, c4.abs_rate}) - $signed({1'b0, quotient_limit});
     c5 <= c4;
+    quotient_5 <= quotient_rate_4;
     if (remainder < 0) begin
-      quotient_fixed <= quotient_rate_4 - 1'b1;
-      rem_nonzero <= 1'b1;
-    end else if (remainder >= 34'(CODE_DOPPLER_DIV)) begin
-      quotient_fixed <= quotient_rate_4 + 1'b1;
-      rem_nonzero <= (remainder != 34'(CODE_DOPPLER_DIV));
+      quotient_step <= -2'sd1;
+      rem_nonzero   <= 1'b1;
+    end else if (excess >= 0) begin
+      quotient_step <= 2'sd1;
+      rem_nonzero   <= (excess != 0);
     end else begin
-      quotient_fixed <= quotient_rate_4;
-      rem_nonzero <= (remainder != 0);
+      quotient_step <= 2'sd0;
+      rem_nonzero   <= (remainder != 0);
     end
   end
 
-  // Round toward minus infinity for a negative rate
+  // Round toward minus infinity for a negative rate, as -(q + step) - rem = ~q + 1 - step - rem
   always_ff @(posedge clk) begin
+    logic signed [31:0] base;
+    logic signed [ 2:0] offset;
+    base = $signed({10'd0, quotient_5});
+    if (c5.rate_neg) begin
+      base   = ~base;
+      offset = 3'sd1 - 3'(quotient_step) - 3'(rem_nonzero);
+    end else begin
+      offset = 3'(quotient_step);
+    end
     c6 <= c5;
-    if (c5.rate_neg) doppler_div <= -$signed({10'd0, quotient_fixed}) - $signed({31'd0, rem_nonzero});
-    else doppler_div <= $signed({10'd0, quotient_fixed});
+    doppler_div <= base + 32'(offset);
   end
 
   always_ff @(posedge clk) begin
@@ -190,21 +209,26 @@ module kg_mgr_handoff
     advance <= {advance_high, advance_low} + {7'd0, advance_mid, 16'd0};
   end
 
-  // Add the advance to the reference phase
+  // Add the advance to the reference phase, fraction first and whole chips with the carry a stage
+  // later. A negative offset adds the complement and one.
   always_ff @(posedge clk) begin
-    logic signed [57:0] reference;
-    reference = $signed({12'd0, c10.ref_chip, c10.ref_frac});
+    logic [  CODE_FRAC_W:0] low;
+    logic [CODE_FRAC_W-1:0] advance_frac;
+    advance_frac = c10.delta_neg ? ~advance[31:0] : advance[31:0];
+    low = {1'b0, c10.ref_frac} + {1'b0, advance_frac} + (CODE_FRAC_W + 1)'(c10.delta_neg);
     code_rate_11 <= code_rate_10;
     sec_11 <= c10.ref_sec;
-    if (c10.delta_neg) phase_fixed <= reference - $signed({2'b00, advance});
-    else phase_fixed <= reference + $signed({2'b00, advance});
+    frac_11 <= low[CODE_FRAC_W-1:0];
+    carry_11 <= low[CODE_FRAC_W];
+    chip_11 <= c10.ref_chip;
+    advance_chips_11 <= c10.delta_neg ? ~OFFSET_CHIPS_W'(advance[55:32]) : OFFSET_CHIPS_W'(advance[55:32]);
   end
 
   always_ff @(posedge clk) begin
     code_rate_12 <= code_rate_11;
     sec_12 <= sec_11;
-    frac_12 <= phase_fixed[31:0];
-    chips_offset <= OFFSET_CHIPS_W'(phase_fixed[57:32] + 26'(CHIP_OFFSET));
+    frac_12 <= frac_11;
+    chips_offset <= OFFSET_CHIPS_W'(chip_11) + advance_chips_11 + OFFSET_CHIPS_W'(carry_11) + 26'(CHIP_OFFSET);
   end
 
   // Divide whole chips by the code length

@@ -23,6 +23,7 @@ module kg_regfile_banks
     input  logic                                 commit_start,
     input  channel_t                             commit_channel,
     input  host_cmd_e                            commit_op,
+    input  logic                                 commit_rates,
     output logic                                 commit_busy,
            kg_stream_if.source                   host_cmds
 );
@@ -30,6 +31,7 @@ module kg_regfile_banks
   logic commit_active;
   channel_t commit_channel_q;
   host_cmd_e commit_op_q;
+  logic commit_rates_q;
   logic [BANK_WORD_W-1:0] commit_word;
   logic commit_issue_done;
   logic commit_capture;
@@ -110,6 +112,7 @@ module kg_regfile_banks
     if (commit_start) begin
       commit_channel_q <= commit_channel;
       commit_op_q <= commit_op;
+      commit_rates_q <= commit_rates;
       commit_buf <= '0;
     end else if (commit_capture && int'(commit_channel_q) < NUM_CHANNELS) begin
       commit_buf[commit_capture_word] <= rdata;
@@ -120,6 +123,7 @@ module kg_regfile_banks
   always_comb begin
     cmd_data = '0;
     cmd_data.op = commit_op_q;
+    cmd_data.rates = commit_rates_q && (commit_op_q == HOST_CMD_LOOP);
     cmd_data.channel = commit_channel_q;
     cmd_data.ref_sample = {commit_buf[1][15:0], commit_buf[0]};
     cmd_data.move_sample = {commit_buf[3][15:0], commit_buf[2]};
@@ -147,6 +151,7 @@ module kg_regfile_banks
     cmd_data.loop_cfg.coherent_epochs = commit_buf[15][3:0];
     cmd_data.loop_cfg.lock_count = commit_buf[15][11:4];
     cmd_data.loop_cfg.reacquire = commit_buf[15][12];
+    cmd_data.loop_cfg.stream_mode = commit_buf[15][13];
     cmd_data.loop_cfg.cn0_lock_min = commit_buf[15][31:16];
   end
 

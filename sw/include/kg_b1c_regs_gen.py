@@ -14,8 +14,11 @@ RO, RW, W1C, WO = "RO", "RW", "W1C", "WO"
 
 IRQ_NAMES = [
     "SAMPLE_ERROR", "REALIGN", "CODEGEN_READY", "LATE_UPDATE", "MEAS_EPOCH", "RING_MEAS",
-    "RING_TRACK", "RING_RAW", "DMA_ERROR", "DROP", "LOSS_OF_LOCK", "CMD_ERROR", "TIME_MARK",
+    "RING_TRACK", "RING_RAW", "DMA_ERROR", "DROP", "LOSS_OF_LOCK", "CMD_ERROR", "TIME_MARK", "ACQ_DONE",
+    "JOB_REFUSED", "SEC_SYNC", "MGR_EVENT", "PPS",
 ]
+
+EVENT_NAMES = [("RESULT", 0), ("STARTED", 1), ("LOST", 2), ("RELEASED", 3), ("NO_CHANNEL", 4)]
 
 
 class Field:
@@ -89,6 +92,7 @@ GLOBAL = Block("Identity and global control", 0x0000, [
     Reg("CMD_COMMIT", 0x028, WO, [
         f("CHANNEL", 5, 0, desc="Channel whose bank is sent"),
         f("OP", 10, 8, desc="Command code (NOP 0, START 1, STOP 2, RELEASE 3, MOVE 4, LOOP 5)"),
+        f("RATES", 11, 11, desc="With LOOP, send the bank's rates instead of its loop settings"),
     ], "Sends the channel's shadow bank as one command. Reads zero"),
     Reg("CMD_STATUS", 0x02C, W1C, [
         f("BUSY", 0, 0, desc="A commit is being read out or waits for the manager (read-only)"),
@@ -148,6 +152,29 @@ LOOP = Block("Loop engine", 0x0240, [
         f("LOSS", 15, 0, "csr.loop_status.loss_count"),
         f("DISCARD", 31, 16, "csr.loop_status.discard_count"),
     ], "Loss-of-lock and discarded-item counts"),
+    Reg("LOOP_SYNC_CTRL", 0x10, RW, [
+        f("ENABLE", 0, 0, "csr.loop_cfg.sync_enable"),
+        f("SIGNS", 15, 8, "csr.loop_cfg.sync_signs", desc="Signs N per search, 1 to 128"),
+        f("THRESHOLD", 23, 16, "csr.loop_cfg.sync_threshold", desc="Lowest best score that is accepted"),
+        f("MARGIN", 31, 24, "csr.loop_cfg.sync_margin", desc="Least lead of the best score over the runner-up"),
+    ], "Secondary-code synchronizer settings"),
+    Reg("LOOP_SYNC_COUNTS", 0x14, RO, [
+        f("FOUND", 15, 0, "csr.loop_status.sync_found_count"),
+        f("FAILED", 31, 16, "csr.loop_status.sync_failed_count"),
+    ], "Synchronizer searches that found and failed"),
+    Reg("LOOP_SYNC_STALE", 0x18, RO, [f("COUNT", 15, 0, "csr.loop_status.sync_stale_count")],
+        "Synchronizer results dropped for a stale generation"),
+    Reg("LOOP_SYNC_LAST", 0x1C, RO, [
+        f("CHANNEL", 5, 0, "csr.loop_status.sync_last.channel"),
+        f("FOUND", 6, 6, "csr.loop_status.sync_last.found"),
+        f("POLARITY", 7, 7, "csr.loop_status.sync_last.polarity"),
+        f("GEN", 15, 8, "csr.loop_status.sync_last.gen"),
+        f("OFFSET", 26, 16, "csr.loop_status.sync_last.offset"),
+    ], "Last synchronizer result"),
+    Reg("LOOP_SYNC_SCORES", 0x20, RO, [
+        f("BEST", 7, 0, "csr.loop_status.sync_last.best_score"),
+        f("SECOND", 15, 8, "csr.loop_status.sync_last.second_score"),
+    ], "Scores of the last synchronizer result"),
 ])
 
 MGR = Block("Channel manager", 0x0280, [
@@ -161,6 +188,45 @@ MGR = Block("Channel manager", 0x0280, [
         f("ERROR_COUNT", 15, 0, "csr.mgr_status.cmd_error_count"),
         f("BUSY", 16, 16, "csr.mgr_status.cmd_busy"),
     ], "Refused commands and busy flag"),
+    Reg("MGR_JOBS", 0x14, RO, [
+        f("LEVEL", 3, 0, "csr.mgr_status.job_level", desc="Jobs waiting in the queue, 0 to 8"),
+        f("REFUSED_COUNT", 31, 16, "csr.mgr_status.job_refused_count", desc="Pushes refused by a full queue"),
+    ], "Job queue level and refusals"),
+    Reg("MGR_EVENTS", 0x18, RO, [
+        f("DROP_COUNT", 15, 0, "csr.mgr_status.event_drop_count", desc="Events lost to a full event queue"),
+        f("VALID", 16, 16, "csr.mgr_status.event_valid", desc="The event window holds an event"),
+    ], "Event queue drops and state"),
+    Reg("HANDOFF_SETUP", 0x20, RW, [
+        f("CODE_SPACING", 7, 0, "csr.handoff_cfg.code_spacing"),
+        f("SUBC_SPACING", 15, 8, "csr.handoff_cfg.subc_spacing"),
+    ], "Tap spacings of a handed-off channel"),
+    Reg("HANDOFF_LOOP_CFG0", 0x24, RW, [
+        f("PLL_K1", 15, 0, "csr.handoff_cfg.loop_cfg.pll_k1"), f("PLL_K2", 31, 16, "csr.handoff_cfg.loop_cfg.pll_k2"),
+    ], "PLL gains of a handed-off channel"),
+    Reg("HANDOFF_LOOP_CFG1", 0x28, RW, [
+        f("PLL_K3", 15, 0, "csr.handoff_cfg.loop_cfg.pll_k3"), f("FLL_K1", 31, 16, "csr.handoff_cfg.loop_cfg.fll_k1"),
+    ], "PLL and FLL gains of a handed-off channel"),
+    Reg("HANDOFF_LOOP_CFG2", 0x2C, RW, [
+        f("FLL_K2", 15, 0, "csr.handoff_cfg.loop_cfg.fll_k2"), f("DLL_K1", 31, 16, "csr.handoff_cfg.loop_cfg.dll_k1"),
+    ], "FLL and DLL gains of a handed-off channel"),
+    Reg("HANDOFF_LOOP_CFG3", 0x30, RW, [f("SLL_K1", 15, 0, "csr.handoff_cfg.loop_cfg.sll_k1")],
+        "SLL gain of a handed-off channel"),
+    Reg("HANDOFF_LOCK_CFG", 0x34, RW, [
+        f("COHERENT_EPOCHS", 3, 0, "csr.handoff_cfg.loop_cfg.coherent_epochs"),
+        f("LOCK_COUNT", 11, 4, "csr.handoff_cfg.loop_cfg.lock_count"),
+        f("REACQUIRE", 12, 12, "csr.handoff_cfg.loop_cfg.reacquire"),
+        f("STREAM_MODE", 13, 13, "csr.handoff_cfg.loop_cfg.stream_mode"),
+        f("CN0_LOCK_MIN", 31, 16, "csr.handoff_cfg.loop_cfg.cn0_lock_min"),
+    ], "Integration, lock detection and reacquisition of a handed-off channel"),
+    Reg("REACQ_SEARCH", 0x38, RW, [
+        f("COARSE_BINS", 3, 0, "csr.reacq_cfg.coarse_bins"),
+        f("NONCOH_COUNT", 6, 4, "csr.reacq_cfg.noncoh_count"),
+        f("POWER_SHIFT", 12, 8, "csr.reacq_cfg.power_shift"),
+    ], "Coarse bins, snapshots and power shift of a reacquisition search"),
+    Reg("REACQ_THRESHOLDS", 0x3C, RW, [
+        f("T1", 15, 0, "csr.reacq_cfg.t1", desc="Peak over noise mean, unsigned 8.8"),
+        f("T2", 31, 16, "csr.reacq_cfg.t2", desc="Peak over runner-up, unsigned 8.8"),
+    ], "Ratio-test thresholds of a reacquisition search"),
 ])
 
 MEAS = Block("Measurement epochs", 0x0300, [
@@ -216,6 +282,7 @@ RAW = Block("Raw capture", 0x0500, [
 TIMING = Block("1PPS and time mark", 0x0580, [
     Reg("PPS_CTRL", 0x00, RW, [
         f("ENABLE", 0, 0, "csr.pps_cfg.enable"),
+        f("POLARITY", 1, 1, "csr.pps_cfg.polarity", desc="One gives an active-low pulse"),
         f("CYCLE", 12, 8, "csr.pps_cfg.cycle", desc="Core cycle of the slot at which the pulse rises"),
         f("WIDTH", 31, 16, "csr.pps_cfg.width", desc="Pulse width in core cycles"),
     ], "1PPS enable, sub-sample cycle and width"),
@@ -228,22 +295,136 @@ TIMING = Block("1PPS and time mark", 0x0580, [
         "Time-mark sample 47:32 as latched", latched=True),
     Reg("TMARK_STATUS", 0x18, RO, [
         f("CYCLE", 4, 0, "csr.time_mark_status.cycle"),
+        f("PENDING", 8, 8, "csr.time_mark_status.pending", desc="A mark waits for TMARK_ACK"),
+        f("OVERRUN", 9, 9, "csr.time_mark_status.overrun", desc="A second mark came before TMARK_ACK"),
         f("COUNT", 31, 16, "csr.time_mark_status.count"),
-    ], "Time-mark slot cycle and count"),
+    ], "Time-mark slot cycle, state and count"),
+    Reg("PPS_CORRECTION", 0x1C, RW, [
+        f("CYCLES", 15, 0, "csr.pps_cfg.correction", desc="Signed core cycles added to each second"),
+    ], "Period correction per second"),
+    Reg("PPS_STEER", 0x20, WO, [f("STEER", 0, 0, desc="Write one to take the 1PPS settings at the next second")],
+        "Steering strobe. Reads zero"),
+    Reg("TMARK_ACK", 0x24, WO, [f("ACK", 0, 0, desc="Write one to clear PENDING and OVERRUN")],
+        "Time-mark acknowledge. Reads zero"),
+    Reg("PPS_COUNT", 0x28, RO, [f("COUNT", 31, 0, "csr.pps_status.pps_count")], "Pulses given"),
+    Reg("PPS_LAST_LO", 0x2C, RO, [f("SAMPLE", 31, 0, "csr.pps_status.pps_last_sample[31:0]")],
+        "Last pulse sample 31:0. Reading it latches bits 47:32 into PPS_LAST_HI", latch="PPS_LAST_HI"),
+    Reg("PPS_LAST_HI", 0x30, RO, [f("SAMPLE", 15, 0, "csr.pps_status.pps_last_sample[47:32]")],
+        "Last pulse sample 47:32 as latched", latched=True),
+    Reg("PPS_LAST_CYCLE", 0x34, RO, [f("CYCLE", 4, 0, "csr.pps_status.pps_last_cycle")],
+        "Core cycle of the slot at which the last pulse rose"),
 ], present="HAS_TIMING_PORTS",
     absent_note="In a build without timing ports (survey) these registers read zero and ignore writes.")
+
+ACQ = Block("Acquisition engine", 0x0600, [
+    Reg("ACQ_CTRL", 0x00, RW, [f("ENABLE", 0, 0, "csr.acq_cfg.enable")], "Search engine enable"),
+    Reg("ACQ_CLEAR", 0x04, WO, [f("COUNTERS", 0, 0, desc="Write one to clear the acquisition counters")],
+        "Counter clear strobe. Reads zero"),
+    Reg("ACQ_STATUS", 0x08, RO, [
+        f("BUSY", 0, 0, "csr.acq_status.busy", desc="A search pass is running"),
+        f("JOB_ACTIVE", 1, 1, "csr.acq_status.job_active", desc="A job is accepted and not finished"),
+        f("BANK_FROZEN", 3, 2, "csr.acq_status.bank_frozen", desc="Snapshot banks held for searching"),
+        f("CAPTURE_ANTENNA", 4, 4, "csr.acq_status.capture_antenna", desc="Antenna of the capturing bank"),
+    ], "Acquisition state"),
+    Reg("ACQ_ACCUM_CYCLES", 0x0C, RO, [f("COUNT", 31, 0, "csr.acq_status.accum_cycles")],
+        "Cycles in which the array accumulated a sample"),
+    Reg("ACQ_ACTIVE_CYCLES", 0x10, RO, [f("COUNT", 31, 0, "csr.acq_status.active_cycles")],
+        "Cycles from job acceptance to result"),
+    Reg("ACQ_PASSES", 0x14, RO, [f("COUNT", 31, 0, "csr.acq_status.passes_done")], "Search passes done"),
+    Reg("ACQ_JOBS_DONE", 0x18, RO, [f("COUNT", 15, 0, "csr.acq_status.jobs_done")], "Jobs finished"),
+])
+
+JOB = Block("Search job window", 0x0640, [
+    Reg("JOB_CTRL", 0x00, RW, [
+        f("TAG", 7, 0, desc="Host label returned with the result"),
+        f("ANTENNA", 8, 8),
+        f("NEW_SNAPSHOT", 9, 9, desc="Search a new snapshot rather than reuse the frozen one"),
+        f("HANDOFF", 10, 10, desc="Start a channel from a passing result"),
+        f("AUTO_ASSIGN", 11, 11, desc="Take the lowest free channel rather than CHANNEL"),
+        f("CHANNEL", 21, 16, desc="Channel started when AUTO_ASSIGN is clear"),
+    ], "Job label, antenna and handoff"),
+    Reg("JOB_PILOT_CODE", 0x04, RW, [f("W", 12, 0), f("P", 29, 16)], "Pilot primary code Weil index and phase"),
+    Reg("JOB_DATA_CODE", 0x08, RW, [f("W", 12, 0), f("P", 29, 16)], "Data primary code Weil index and phase"),
+    Reg("JOB_SEC_CODE", 0x0C, RW, [f("W", 10, 0), f("P", 27, 16)], "Pilot secondary code Weil index and phase"),
+    Reg("JOB_DOPPLER", 0x10, RW, [
+        f("CENTRE", 15, 0, desc="Centre Doppler, signed fine bins of 62.5 Hz"),
+        f("COARSE_BINS", 19, 16, desc="Coarse bins of 1 kHz, 1 to 11"),
+    ], "Doppler range"),
+    Reg("JOB_BLOCKS", 0x14, RW, [f("FIRST", 8, 0), f("LAST", 24, 16)], "Code blocks searched"),
+    Reg("JOB_SEARCH", 0x18, RW, [
+        f("NONCOH_COUNT", 2, 0, desc="Snapshots summed, 1 to 4"),
+        f("POWER_SHIFT", 12, 8, desc="Right shift of each bin power"),
+    ], "Noncoherent count and power shift"),
+    Reg("JOB_THRESHOLDS", 0x1C, RW, [
+        f("T1", 15, 0, desc="Peak over noise mean, unsigned 8.8"),
+        f("T2", 31, 16, desc="Peak over runner-up, unsigned 8.8"),
+    ], "Ratio-test thresholds"),
+    Reg("JOB_PUSH", 0x20, WO, [f("PUSH", 0, 0, desc="Write one to push the window into the job queue")],
+        "Job push strobe. Reads zero"),
+])
+
+EVENT = Block("Event window", 0x0680, [
+    Reg("EVENT_HEAD", 0x00, RO, [
+        f("VALID", 0, 0, "csr.mgr_status.event_valid", desc="The window holds an event"),
+        f("KIND", 6, 4, "csr.mgr_status.event_head.kind",
+          desc="RESULT 0, STARTED 1, LOST 2, RELEASED 3, NO_CHANNEL 4"),
+        f("CHANNEL", 13, 8, "csr.mgr_status.event_head.channel"),
+        f("GEN", 23, 16, "csr.mgr_status.event_head.gen"),
+    ], "Oldest event: kind, channel and generation"),
+    Reg("EVENT_JOB", 0x04, RO, [
+        f("TAG", 7, 0, "csr.mgr_status.event_head.result.job.tag"),
+        f("PASS", 8, 8, "csr.mgr_status.event_head.result.pass", desc="The ratio tests passed"),
+        f("ANTENNA", 9, 9, "csr.mgr_status.event_head.result.antenna"),
+        f("REACQ", 10, 10, "csr.mgr_status.event_head.result.job.reacq", desc="Reacquisition search"),
+    ], "Search that the event reports"),
+    Reg("EVENT_N0_LO", 0x08, RO, [f("SAMPLE", 31, 0, "csr.mgr_status.event_head.result.n0[31:0]")],
+        "Sample n0 of the searched snapshot, bits 31:0"),
+    Reg("EVENT_N0_HI", 0x0C, RO, [
+        f("SAMPLE", 15, 0, "csr.mgr_status.event_head.result.n0[47:32]"),
+        f("FRAC", 31, 24, "csr.mgr_status.event_head.result.n0_frac", desc="Fraction of n0, 2^-8 sample"),
+    ], "Sample n0 bits 47:32 and its fraction"),
+    Reg("EVENT_PEAK0_POWER", 0x10, RO, [f("POWER", 31, 0, "csr.mgr_status.event_head.result.peaks[0].power")],
+        "Power of peak 1"),
+    Reg("EVENT_PEAK0_PLACE", 0x14, RO, [
+        f("CODE_PHASE", 15, 0, "csr.mgr_status.event_head.result.peaks[0].code_phase", desc="Quarter chips at n0"),
+        f("DOPPLER", 31, 16, "csr.mgr_status.event_head.result.peaks[0].doppler", desc="Signed fine bins"),
+    ], "Code phase and Doppler of peak 1"),
+    Reg("EVENT_PEAK1_POWER", 0x18, RO, [f("POWER", 31, 0, "csr.mgr_status.event_head.result.peaks[1].power")],
+        "Power of peak 2"),
+    Reg("EVENT_PEAK1_PLACE", 0x1C, RO, [
+        f("CODE_PHASE", 15, 0, "csr.mgr_status.event_head.result.peaks[1].code_phase", desc="Quarter chips at n0"),
+        f("DOPPLER", 31, 16, "csr.mgr_status.event_head.result.peaks[1].doppler", desc="Signed fine bins"),
+    ], "Code phase and Doppler of peak 2"),
+    Reg("EVENT_PEAK2_POWER", 0x20, RO, [f("POWER", 31, 0, "csr.mgr_status.event_head.result.peaks[2].power")],
+        "Power of peak 3"),
+    Reg("EVENT_PEAK2_PLACE", 0x24, RO, [
+        f("CODE_PHASE", 15, 0, "csr.mgr_status.event_head.result.peaks[2].code_phase", desc="Quarter chips at n0"),
+        f("DOPPLER", 31, 16, "csr.mgr_status.event_head.result.peaks[2].doppler", desc="Signed fine bins"),
+    ], "Code phase and Doppler of peak 3"),
+    Reg("EVENT_PEAK3_POWER", 0x28, RO, [f("POWER", 31, 0, "csr.mgr_status.event_head.result.peaks[3].power")],
+        "Power of peak 4"),
+    Reg("EVENT_PEAK3_PLACE", 0x2C, RO, [
+        f("CODE_PHASE", 15, 0, "csr.mgr_status.event_head.result.peaks[3].code_phase", desc="Quarter chips at n0"),
+        f("DOPPLER", 31, 16, "csr.mgr_status.event_head.result.peaks[3].doppler", desc="Signed fine bins"),
+    ], "Code phase and Doppler of peak 4"),
+    Reg("EVENT_NOISE", 0x30, RO, [f("MEAN", 31, 0, "csr.mgr_status.event_head.result.noise_mean")],
+        "Noise mean of the search"),
+    Reg("EVENT_POP", 0x34, WO, [f("POP", 0, 0, desc="Write one to drop the oldest event")],
+        "Event pop strobe. Reads zero"),
+])
 
 BANK = Block("Channel shadow banks", 0x1000, [
     Reg("CH_REF_SAMPLE_LO", 0x00, RW, [f("SAMPLE", 31, 0)], "Reference sample 31:0 (START)"),
     Reg("CH_REF_SAMPLE_HI", 0x04, RW, [f("SAMPLE", 15, 0)], "Reference sample 47:32"),
-    Reg("CH_MOVE_SAMPLE_LO", 0x08, RW, [f("SAMPLE", 31, 0)], "Move sample 31:0 (MOVE)"),
+    Reg("CH_MOVE_SAMPLE_LO", 0x08, RW, [f("SAMPLE", 31, 0)], "Move sample 31:0 (MOVE), apply sample of a rate write"),
     Reg("CH_MOVE_SAMPLE_HI", 0x0C, RW, [f("SAMPLE", 15, 0)], "Move sample 47:32"),
     Reg("CH_REF_CODE", 0x10, RW, [
         f("CHIP", 13, 0, desc="Chip index 0 to 10229"),
         f("MS", 19, 16, desc="Millisecond index, not used by the manager"),
         f("SEC", 30, 20, desc="Secondary index 0 to 1799"),
     ], "Code phase at the reference sample, whole chips"),
-    Reg("CH_REF_CODE_FRAC", 0x14, RW, [f("FRAC", 31, 0)], "Chip fraction at the reference sample, 2^-32 chip"),
+    Reg("CH_REF_CODE_FRAC", 0x14, RW, [f("FRAC", 31, 0)],
+        "Chip fraction at the reference sample, 2^-32 chip. A rate write takes the code rate from it"),
     Reg("CH_CARR_RATE", 0x18, RW, [f("RATE", 31, 0)], "Carrier rate, signed, 2^-32 cycle per sample"),
     Reg("CH_DATA_CODE", 0x1C, RW, [f("W", 12, 0), f("P", 29, 16)], "Data primary code Weil index and phase"),
     Reg("CH_PILOT_CODE", 0x20, RW, [f("W", 12, 0), f("P", 29, 16)], "Pilot primary code Weil index and phase"),
@@ -256,12 +437,13 @@ BANK = Block("Channel shadow banks", 0x1000, [
     Reg("CH_LOOP_CFG2", 0x34, RW, [f("FLL_K2", 15, 0), f("DLL_K1", 31, 16)], "FLL and DLL gains"),
     Reg("CH_LOOP_CFG3", 0x38, RW, [f("SLL_K1", 15, 0)], "SLL gain"),
     Reg("CH_LOCK_CFG", 0x3C, RW, [
-        f("COHERENT_EPOCHS", 3, 0), f("LOCK_COUNT", 11, 4), f("REACQUIRE", 12, 12), f("CN0_LOCK_MIN", 31, 16),
-    ], "Integration, lock detection and reacquisition"),
+        f("COHERENT_EPOCHS", 3, 0), f("LOCK_COUNT", 11, 4), f("REACQUIRE", 12, 12), f("STREAM_MODE", 13, 13),
+        f("CN0_LOCK_MIN", 31, 16),
+    ], "Integration, lock detection, reacquisition and dump streaming"),
 ], count=48, stride=0x40, index="ch", present="ch < NUM_CHANNELS",
     absent_note="Banks at and above the build's channel count read zero and ignore writes.")
 
-BLOCKS = [GLOBAL, FE, LANES, LOOP, MGR, MEAS, RING, RAW, TIMING, BANK]
+BLOCKS = [GLOBAL, FE, LANES, LOOP, MGR, MEAS, RING, RAW, TIMING, ACQ, JOB, EVENT, BANK]
 
 
 def reg_masks(reg):
@@ -293,6 +475,10 @@ def write_header(path):
     out.append("/* Interrupt bits */")
     for i, n in enumerate(IRQ_NAMES):
         out.append("#define KG_IRQ_%s %d" % (n, i))
+    out.append("")
+    out.append("/* Event kinds */")
+    for name, code in EVENT_NAMES:
+        out.append("#define KG_EVENT_%s %du" % (name, code))
     for blk in BLOCKS:
         out.append("")
         out.append("/* %s */" % blk.title)
