@@ -5,8 +5,10 @@ package tb_mgr_pkg;
   import kg_pkg::*;
   import kg_build_pkg::*;
 
-  localparam int START_MARGIN = 512;
   localparam int MOVE_MIN_AHEAD = 64;
+  localparam int START_LOAD_CYCLES = 128;
+  localparam int FETCH_LOAD_CYCLES = 384;
+  localparam real TWO_32 = 4294967296.0;
 
   // Hash a seed name to an integer
   function automatic int unsigned seed_hash(string name);
@@ -67,6 +69,36 @@ package tb_mgr_pkg;
         real'(delta) * rate;
     while (phase < 0.0) phase = phase + period;
     while (phase >= period) phase = phase - period;
+    return phase;
+  endfunction
+
+  // Carrier rate of a Doppler in fine fine_bins, 2^-32 cycle per sample
+  function automatic real bin_rate_real(longint fine_bins);
+    return real'(fine_bins) * 62.5 * TWO_32 / real'(SAMPLE_RATE_HZ);
+  endfunction
+
+  // Fine fine_bins of a carrier rate
+  function automatic real rate_bins_real(longint rate);
+    return real'(rate) * real'(SAMPLE_RATE_HZ) / (62.5 * TWO_32);
+  endfunction
+
+  // Distance between two code phases in chips, modulo the primary code
+  function automatic real chip_distance(real a, real b);
+    real d;
+    d = a - b;
+    while (d > 0.5 * PRIMARY_LEN) d = d - PRIMARY_LEN;
+    while (d < -0.5 * PRIMARY_LEN) d = d + PRIMARY_LEN;
+    return d;
+  endfunction
+
+  // Code phase in chips at sample s of a search peak q (quarter chips) seen at n0 + frac / 256
+  function automatic real result_phase_real(longint q, longint n0, longint n0_frac, longint s, longint carr_rate);
+    real rate;
+    real phase;
+    rate  = (TWO_32 / real'(SAMPLES_PER_CHIP) + real'(carr_rate) / 1540.0) / TWO_32;
+    phase = real'(q) / 4.0 + (real'(s - n0) - real'(n0_frac) / 256.0) * rate;
+    while (phase < 0.0) phase = phase + PRIMARY_LEN;
+    while (phase >= PRIMARY_LEN) phase = phase - PRIMARY_LEN;
     return phase;
   endfunction
 

@@ -1,17 +1,37 @@
+BENCHES += mgr
+mgr_FILES := dv/unit/mgr/mgr.f
+mgr_TOP := tb_mgr
+mgr_BUILDS := survey lite
+mgr_RANDOM_INIT := kg_chan_mgr
+
+TESTS += mgr_job_refuse
+mgr_job_refuse_BENCH := mgr
+mgr_job_refuse_SEEDS := amber
+
+TESTS += mgr_commands
+mgr_commands_BENCH := mgr
+mgr_commands_SEEDS := amber
+
 TESTS += mgr_handoff
-mgr_handoff_FILES := dv/unit/mgr/mgr_handoff.f
-mgr_handoff_TOP := tb_mgr_handoff
-mgr_handoff_BUILDS := survey lite
-mgr_handoff_SEEDS := amber
+mgr_handoff_BENCH := mgr
+mgr_handoff_SEEDS := amber birch
 
-TESTS += mgr_control
-mgr_control_FILES := dv/unit/mgr/mgr_control.f
-mgr_control_TOP := tb_mgr_control
-mgr_control_BUILDS := survey lite
-mgr_control_SEEDS := amber
+TESTS += mgr_result_handoff
+mgr_result_handoff_BENCH := mgr
+mgr_result_handoff_SEEDS := amber birch
 
-TESTS += mgr_timing
-mgr_timing_FILES := dv/unit/mgr/mgr_timing.f
-mgr_timing_TOP := tb_mgr_timing
-mgr_timing_BUILDS := survey lite
-mgr_timing_SEEDS := amber
+TESTS += mgr_handoff_burst
+mgr_handoff_burst_BENCH := mgr
+mgr_handoff_burst_SEEDS := amber birch
+
+TESTS += mgr_reacq_all
+mgr_reacq_all_BENCH := mgr
+mgr_reacq_all_SEEDS := amber birch
+
+TESTS += mgr_reacq_stop
+mgr_reacq_stop_BENCH := mgr
+mgr_reacq_stop_SEEDS := amber
+
+TESTS += mgr_reset
+mgr_reset_BENCH := mgr
+mgr_reset_SEEDS := amber

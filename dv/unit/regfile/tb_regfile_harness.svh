@@ -29,6 +29,7 @@ logic irq;
 
 kg_csr_if csr ();
 kg_stream_if #(.T(host_cmd_t)) host_cmds ();
+kg_stream_if #(.T(acq_job_t)) host_jobs ();
 
 kg_regfile dut (
     .clk           (clk),
@@ -54,6 +55,7 @@ kg_regfile dut (
     .s_axil_rresp  (s_axil_rresp),
     .csr           (csr),
     .host_cmds     (host_cmds),
+    .host_jobs     (host_jobs),
     .irq           (irq)
 );
 
@@ -68,7 +70,7 @@ task automatic check(bit condition, string what);
     passed++;
   end else begin
     failed++;
-    $error("%s", what);
+    $display("%s: error: %s", name, what);
   end
 endtask
 
@@ -159,6 +161,8 @@ task automatic status_clear();
   csr.ring_status = '0;
   csr.raw_status = '0;
   csr.time_mark_status = '0;
+  csr.pps_status = '0;
+  csr.acq_status = '0;
   csr.irq_event = '0;
 endtask
 
@@ -169,13 +173,24 @@ task automatic status_random();
   csr.time_status = time_status_t'({$urandom(), $urandom()});
   csr.codegen_ready = 1'($urandom());
   for (int l = 0; l < NUM_LANES; l++) csr.lane_status[l] = lane_status_t'($urandom());
-  csr.loop_status = loop_status_t'({$urandom(), $urandom(), $urandom()});
-  csr.mgr_status = mgr_status_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+  csr.loop_status = loop_status_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                                     $urandom()});
+  begin
+    logic [$bits(mgr_status_t)-1:0] bits;
+    for (int k = 0; k < $bits(mgr_status_t); k += 32) bits = (bits << 32) | $bits(mgr_status_t)'($urandom());
+    csr.mgr_status = mgr_status_t'(bits);
+  end
+  csr.pps_status = pps_status_t'({$urandom(), $urandom(), $urandom()});
+  csr.acq_status = acq_status_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
   csr.meas_status = meas_status_t'({$urandom(), $urandom(), $urandom(), $urandom()});
   for (int r = 0; r < NUM_RINGS; r++) csr.ring_status[r] = ring_status_t'({$urandom(), $urandom()});
   csr.raw_status = raw_status_t'({$urandom(), $urandom()});
   csr.time_mark_status = time_mark_status_t'({$urandom(), $urandom(), $urandom()});
 endtask
+
+// Offsets and field shifts from the C header
+import "DPI-C" function int kg_header_offset(string reg_name);
+import "DPI-C" function int kg_header_shift(string field_name);
 
 task automatic do_reset(int cycles = 5);
   rst_n <= 1'b0;
@@ -213,6 +228,7 @@ function automatic host_cmd_t bank_to_cmd(logic [31:0] words[16], int channel, h
   cmd.loop_cfg.coherent_epochs = words[15][3:0];
   cmd.loop_cfg.lock_count = words[15][11:4];
   cmd.loop_cfg.reacquire = words[15][12];
+  cmd.loop_cfg.stream_mode = words[15][13];
   cmd.loop_cfg.cn0_lock_min = words[15][31:16];
   return cmd;
 endfunction

@@ -1,11 +1,17 @@
+BENCHES += regfile
+regfile_FILES := dv/unit/regfile/regfile.f
+regfile_TOP := tb_regfile
+regfile_BUILDS := survey lite
+regfile_RANDOM_INIT := kg_regfile
+
 TESTS += regfile_map
-regfile_map_FILES := dv/unit/regfile/regfile_map.f
-regfile_map_TOP := tb_regfile_map
-regfile_map_BUILDS := survey lite
+regfile_map_BENCH := regfile
 regfile_map_SEEDS := amber
 
 TESTS += regfile_race
-regfile_race_FILES := dv/unit/regfile/regfile_race.f
-regfile_race_TOP := tb_regfile_race
-regfile_race_BUILDS := survey lite
+regfile_race_BENCH := regfile
 regfile_race_SEEDS := amber
+
+TESTS += regfile_strobes
+regfile_strobes_BENCH := regfile
+regfile_strobes_SEEDS := amber

@@ -1,5 +1,5 @@
 -f rtl/mgr/kg_mgr.f
 -f rtl/chk/kg_mgr_chk.f
-+incdir+dv/unit/mgr
+dv/models/kg_tb_test_pkg.sv
 dv/unit/mgr/tb_mgr_pkg.sv
-dv/unit/mgr/tb_mgr_handoff.sv
+dv/unit/mgr/tb_mgr.sv

@@ -1,0 +1,984 @@
+// Channel manager testbench
+
+module tb_mgr;
+  import kg_pkg::*;
+  import kg_csr_pkg::*;
+  import kg_build_pkg::*;
+  import kg_tb_test_pkg::*;
+  import tb_mgr_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int passed = 0;
+  int failed = 0;
+  longint cycle_count = 0;
+  string name;
+
+  kg_slot_if slot ();
+  kg_stream_if #(.T(host_cmd_t)) host_cmds ();
+  kg_stream_if #(.T(acq_job_t)) host_jobs ();
+  kg_update_if #(.T(lane_cmd_t)) lane_cmd ();
+  kg_stream_if #(.T(loop_cmd_t)) loop_cmds ();
+  kg_stream_if #(.T(loss_event_t)) loss_events ();
+  kg_stream_if #(.T(acq_job_t)) acq_jobs ();
+  kg_stream_if #(.T(acq_result_t)) acq_results ();
+  acq_hint_t acq_hint;
+  handoff_cfg_t handoff_cfg;
+  reacq_cfg_t reacq_cfg;
+  logic event_pop = 1'b0;
+  mgr_status_t status;
+  logic cmd_error_event;
+  logic job_refused_event;
+  logic mgr_event;
+
+  kg_chan_mgr dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slot             (slot),
+      .host_cmds        (host_cmds),
+      .host_jobs        (host_jobs),
+      .lane_cmd         (lane_cmd),
+      .loop_cmds        (loop_cmds),
+      .loss_events      (loss_events),
+      .acq_jobs         (acq_jobs),
+      .acq_hint         (acq_hint),
+      .acq_results      (acq_results),
+      .handoff_cfg      (handoff_cfg),
+      .reacq_cfg        (reacq_cfg),
+      .event_pop        (event_pop),
+      .status           (status),
+      .cmd_error_event  (cmd_error_event),
+      .job_refused_event(job_refused_event),
+      .mgr_event        (mgr_event)
+  );
+
+  always #5 clk = ~clk;
+
+  // Watchdog
+  initial begin
+    repeat (3_000_000) @(posedge clk);
+    $fatal(1, "tb_mgr: watchdog expired at cycle %0d", cycle_count);
+  end
+
+  // Slot bus
+  sample_n_t sample_now = 48'h0000_1234_5000;
+  int slot_cycle = 0;
+
+  assign slot.sample_n = sample_now;
+  assign slot.cycle = CYCLE_IN_SLOT_W'(slot_cycle);
+  assign slot.slot_start = (slot_cycle == 0);
+  assign slot.sample = '0;
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (slot_cycle == CYCLES_PER_SAMPLE - 1) begin
+      slot_cycle <= 0;
+      sample_now <= sample_now + 1'b1;
+    end else begin
+      slot_cycle <= slot_cycle + 1;
+    end
+  end
+
+  task automatic check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("%s: error: %s", name, what);
+    end
+  endtask
+
+  // Lane model: one command register per channel, freed after its apply sample, and one code-fetch
+  // load per lane every 384 cycles
+  int lane_ready_pct = 100;
+  bit lane_reg_busy[NUM_CHANNELS];
+  sample_n_t lane_reg_apply[NUM_CHANNELS];
+  longint lane_last_load[NUM_LANES];
+  bit lane_allow;
+  int late_starts = 0;
+
+  typedef struct {
+    int channel;
+    gen_t gen;
+    sample_n_t apply;
+    sample_n_t taken;
+    lane_cmd_t payload;
+  } lane_seen_t;
+
+  lane_seen_t lane_seen[$];
+  loop_cmd_t loop_seen[$];
+  acq_job_t jobs_seen[$];
+  sample_n_t jobs_taken[$];
+  int error_events = 0;
+  int refused_events = 0;
+  int event_pushes = 0;
+
+  always @(negedge clk) begin
+    int ch;
+    bit fetch_free;
+    ch = int'(lane_cmd.lane) * CHANNELS_PER_LANE + int'(lane_cmd.slot);
+    lane_allow = ($urandom_range(99) < lane_ready_pct);
+    fetch_free = 1'b1;
+    if (int'(lane_cmd.lane) < NUM_LANES && lane_cmd.payload.op == CMD_START) begin
+      fetch_free = (cycle_count - lane_last_load[lane_cmd.lane] >= FETCH_LOAD_CYCLES);
+    end
+    lane_cmd.ready = rst_n && lane_allow && fetch_free && !(ch < NUM_CHANNELS && lane_reg_busy[ch]);
+  end
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (lane_reg_busy[c] && sample_now > lane_reg_apply[c]) lane_reg_busy[c] <= 1'b0;
+    end
+    if (rst_n && lane_cmd.valid && lane_cmd.ready) begin
+      int ch;
+      longint lead;
+      ch = int'(lane_cmd.lane) * CHANNELS_PER_LANE + int'(lane_cmd.slot);
+      lane_seen.push_back('{ch, lane_cmd.gen, lane_cmd.apply_sample, sample_now, lane_cmd.payload});
+      if (ch < NUM_CHANNELS) begin
+        lane_reg_busy[ch]  <= 1'b1;
+        lane_reg_apply[ch] <= lane_cmd.apply_sample;
+      end
+      lead = longint'(lane_cmd.apply_sample - sample_now) * CYCLES_PER_SAMPLE - slot_cycle;
+      if (lane_cmd.payload.op == CMD_START) begin
+        lane_last_load[lane_cmd.lane] <= cycle_count;
+        if (lead < START_LOAD_CYCLES) late_starts++;
+      end else if (lead <= 0) begin
+        late_starts++;
+      end
+    end
+    if (rst_n && loop_cmds.valid && loop_cmds.ready) loop_seen.push_back(loop_cmds.data);
+    if (rst_n && acq_jobs.valid && acq_jobs.ready) begin
+      jobs_seen.push_back(acq_jobs.data);
+      jobs_taken.push_back(sample_now);
+    end
+    if (rst_n && cmd_error_event) error_events++;
+    if (rst_n && job_refused_event) refused_events++;
+    if (rst_n && mgr_event) event_pushes++;
+  end
+
+  int loop_ready_pct = 100;
+
+  always @(posedge clk) loop_cmds.ready <= ($urandom_range(99) < loop_ready_pct);
+
+  // Engine readiness is set by each test
+  logic engine_ready = 1'b0;
+
+  assign acq_jobs.ready = engine_ready;
+
+  // Drivers
+  task automatic send_cmd(host_cmd_t cmd);
+    @(negedge clk);
+    host_cmds.valid = 1'b1;
+    host_cmds.data  = cmd;
+    while (!host_cmds.ready) @(negedge clk);
+    @(posedge clk);
+    host_cmds.valid <= 1'b0;
+  endtask
+
+  task automatic push_job(acq_job_t job);
+    @(negedge clk);
+    host_jobs.valid = 1'b1;
+    host_jobs.data  = job;
+    @(posedge clk);
+    host_jobs.valid <= 1'b0;
+  endtask
+
+  task automatic send_loss(int channel, gen_t generation, sample_n_t epoch, logic signed [31:0] carr_rate);
+    @(negedge clk);
+    loss_events.valid = 1'b1;
+    loss_events.data = '0;
+    loss_events.data.channel = channel_t'(channel);
+    loss_events.data.gen = generation;
+    loss_events.data.epoch_sample = epoch;
+    loss_events.data.carr_rate = carr_rate;
+    loss_events.data.code_rate = CODE_RATE_NOMINAL + 32'(floor_div(longint'(carr_rate), 1540));
+    while (!loss_events.ready) @(negedge clk);
+    @(posedge clk);
+    loss_events.valid <= 1'b0;
+  endtask
+
+  task automatic send_result(acq_result_t result);
+    @(negedge clk);
+    acq_results.valid = 1'b1;
+    acq_results.data  = result;
+    while (!acq_results.ready) @(negedge clk);
+    @(posedge clk);
+    acq_results.valid <= 1'b0;
+  endtask
+
+  task automatic pop_event(output mgr_event_t head, output bit valid);
+    @(negedge clk);
+    valid = status.event_valid;
+    head  = status.event_head;
+    if (valid) begin
+      event_pop = 1'b1;
+      @(negedge clk);
+      event_pop = 1'b0;
+    end
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Wait until nothing is in flight
+  task automatic wait_idle(int limit = 200_000);
+    int waited;
+    waited = 0;
+    repeat (8) @(posedge clk);
+    while ((status.cmd_busy || dut.s0_valid || dut.s1_valid || dut.s2_valid || dut.predict_busy ||
+            (status.reacq_pending != '0 && engine_ready)) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic do_reset();
+    rst_n <= 1'b0;
+    host_cmds.valid <= 1'b0;
+    host_jobs.valid <= 1'b0;
+    loss_events.valid <= 1'b0;
+    acq_results.valid <= 1'b0;
+    engine_ready <= 1'b0;
+    foreach (lane_reg_busy[c]) lane_reg_busy[c] = 1'b0;
+    foreach (lane_last_load[l]) lane_last_load[l] = -1000;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic clear_seen();
+    lane_seen.delete();
+    loop_seen.delete();
+    jobs_seen.delete();
+    jobs_taken.delete();
+    error_events   = 0;
+    refused_events = 0;
+    event_pushes   = 0;
+  endtask
+
+  // Random settings
+  function automatic host_cmd_t blank_cmd(host_cmd_e op, int channel);
+    host_cmd_t cmd;
+    cmd = '0;
+    cmd.op = op;
+    cmd.channel = channel_t'(channel);
+    return cmd;
+  endfunction
+
+  function automatic host_cmd_t random_start(int channel);
+    host_cmd_t cmd;
+    cmd = blank_cmd(HOST_CMD_START, channel);
+    cmd.antenna = ANTENNA_W'($urandom_range(NUM_ANTENNAS - 1));
+    cmd.carr_rate = $signed(32'($urandom_range(400_000))) - 32'sd200_000;
+    cmd.ref_sample = sample_now;
+    cmd.ref_chip = CHIP_IDX_W'($urandom_range(PRIMARY_LEN - 1));
+    cmd.ref_code_frac = $urandom();
+    cmd.ref_sec_idx = SEC_IDX_W'($urandom_range(SECONDARY_LEN - 1));
+    cmd.data_code = primary_code_t'($urandom());
+    cmd.pilot_code = primary_code_t'($urandom());
+    cmd.sec_code = secondary_code_t'($urandom());
+    cmd.code_spacing = SPACING_W'($urandom());
+    cmd.subc_spacing = SPACING_W'($urandom());
+    cmd.loop_cfg = loop_cfg_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+    return cmd;
+  endfunction
+
+  function automatic acq_job_t random_job();
+    acq_job_t job;
+    job = acq_job_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+    job.reacq = 1'b0;
+    job.gen = '0;
+    return job;
+  endfunction
+
+  // Search result for a job, with a peak at q and Doppler d
+  function automatic acq_result_t make_result(acq_job_t job, bit pass, int q, int d, sample_n_t n0, int frac);
+    acq_result_t result;
+    result = '0;
+    result.job = job;
+    result.pass = pass;
+    result.n0 = n0;
+    result.n0_frac = N0_FRAC_W'(frac);
+    result.antenna = job.antenna;
+    result.peaks[0].power = 32'd90000;
+    result.peaks[0].code_phase = CODE_PHASE_W'(q);
+    result.peaks[0].doppler = doppler_t'(d);
+    result.noise_mean = 32'd1000;
+    return result;
+  endfunction
+
+  // Check one started channel against the independent handoff model
+  task automatic check_start(lane_seen_t seen, acq_result_t result, string what);
+    real rate_expect;
+    real phase_expect;
+    real phase_got;
+    real error_chips;
+    longint rate_got;
+    rate_got = longint'(seen.payload.nco.carr_rate);
+    rate_expect = bin_rate_real(longint'(result.peaks[0].doppler));
+    check(seen.payload.op == CMD_START, $sformatf("%s: lane command %s", what, seen.payload.op.name()));
+    check(real'(rate_got) - rate_expect < 1.0 && rate_expect - real'(rate_got) < 1.0, $sformatf(
+          "%s: carrier rate %0d, expected %f", what, rate_got, rate_expect));
+    phase_expect = result_phase_real(
+        longint'(result.peaks[0].code_phase),
+        longint'(result.n0),
+        longint'(result.n0_frac),
+        longint'(seen.apply),
+        rate_got
+    );
+    phase_got = real'(seen.payload.nco.chip_idx) + real'(seen.payload.nco.code_frac) / TWO_32;
+    error_chips = chip_distance(phase_got, phase_expect);
+    check(error_chips < 0.01 && error_chips > -0.01, $sformatf(
+          "%s: code phase %f, expected %f (%f chips)", what, phase_got, phase_expect, error_chips));
+    check(int'(seen.payload.nco.ms_idx) == int'(seen.payload.nco.chip_idx) / CHIPS_PER_MS, $sformatf(
+          "%s: millisecond index %0d at chip %0d", what, seen.payload.nco.ms_idx, seen.payload.nco.chip_idx));
+    check(seen.payload.antenna == result.antenna, $sformatf("%s: antenna", what));
+    check(
+        seen.payload.pilot_code == result.job.pilot_code && seen.payload.data_code == result.job.data_code &&
+          seen.payload.sec_code == result.job.sec_code,
+        $sformatf("%s: codes", what));
+    check(
+        seen.payload.code_spacing == handoff_cfg.code_spacing && seen.payload.subc_spacing == handoff_cfg.subc_spacing,
+        $sformatf("%s: spacings", what));
+  endtask
+
+  // Test: a full queue refuses a push, and the queue keeps order
+  task automatic test_job_refuse();
+    acq_job_t pushed[$];
+    acq_job_t job;
+    $display("%s: filling the job queue with the engine held off", name);
+    engine_ready <= 1'b0;
+    for (int k = 0; k < 9; k++) begin
+      job = random_job();
+      job.antenna = ANTENNA_W'(k % NUM_ANTENNAS);
+      push_job(job);
+      if (k < 8) pushed.push_back(job);
+      wait_cycles(2);
+    end
+    wait_cycles(4);
+    check(refused_events == 1, $sformatf("%0d refusals, expected 1", refused_events));
+    check(status.job_refused_count == 1, $sformatf("refused count %0d", status.job_refused_count));
+    check(status.job_level == 8, $sformatf("queue level %0d, expected 8", status.job_level));
+    check(acq_hint.valid && acq_hint.antenna == pushed[0].antenna, "hint gives the first job's antenna");
+    $display("%s: releasing the engine", name);
+    engine_ready <= 1'b1;
+    wait_cycles(200);
+    check(jobs_seen.size() == 8, $sformatf("%0d jobs reached the engine, expected 8", jobs_seen.size()));
+    for (int k = 0; k < jobs_seen.size() && k < 8; k++) begin
+      check(jobs_seen[k] == pushed[k], $sformatf("job %0d differs from its push", k));
+    end
+    check(status.job_level == 0, "queue empties");
+    check(!acq_hint.valid, "hint drops with no job waiting");
+  endtask
+
+  // Start a channel by host command and return its generation
+  task automatic host_start(int channel, bit reacquire, output gen_t generation, input int antenna = -1);
+    host_cmd_t cmd;
+    int first_seen;
+    cmd = random_start(channel);
+    if (antenna >= 0) cmd.antenna = ANTENNA_W'(antenna);
+    cmd.loop_cfg.reacquire = reacquire;
+    cmd.loop_cfg.stream_mode = 1'b0;
+    first_seen = lane_seen.size();
+    send_cmd(cmd);
+    wait_idle();
+    generation = '0;
+    for (int k = first_seen; k < lane_seen.size(); k++) begin
+      if (lane_seen[k].channel == channel) generation = lane_seen[k].gen;
+    end
+  endtask
+
+  // Test: host starts against the exact integer model, with wraps and offset limits
+  localparam longint DELTA_LIMIT = 64'sd1 <<< 24;
+
+  task automatic exact_start(int channel, longint delta, int shape, output bit accepted);
+    host_cmd_t cmd;
+    phase_t phase;
+    lane_seen_t seen;
+    int first_seen;
+    int errors_before;
+    longint offset;
+    if (status.active[channel]) begin
+      send_cmd(blank_cmd(HOST_CMD_STOP, channel));
+      wait_idle();
+    end
+    cmd = random_start(channel);
+    case (shape)
+      0: cmd.ref_chip = CHIP_IDX_W'(PRIMARY_LEN - 1 - $urandom_range(3));
+      1: cmd.ref_chip = CHIP_IDX_W'($urandom_range(3));
+      2: cmd.ref_sec_idx = SEC_IDX_W'(SECONDARY_LEN - 1);
+      3: cmd.ref_sec_idx = '0;
+      4: cmd.carr_rate = 32'sh8000_0000;
+      5: cmd.carr_rate = 32'sh7FFF_FFFF;
+      6: cmd.carr_rate = -$signed(32'(1540 * $urandom_range(1, 4000)));
+      7: cmd.carr_rate = $signed(32'(1540 * $urandom_range(1, 4000)));
+      8: cmd.ref_code_frac = 32'hFFFF_FFFF;
+      9: cmd.ref_code_frac = 32'h0;
+      default: ;
+    endcase
+    cmd.ref_sample = sample_now - SAMPLE_N_W'(delta);
+    first_seen = lane_seen.size();
+    errors_before = error_events;
+    send_cmd(cmd);
+    wait_idle();
+    accepted = (lane_seen.size() == first_seen + 1);
+    if (!accepted) begin
+      check(error_events == errors_before + 1, $sformatf("refused start with offset %0d counted", delta));
+      return;
+    end
+    seen = lane_seen[first_seen];
+    offset = signed48(seen.apply - cmd.ref_sample);
+    phase = handoff_model(longint'(cmd.carr_rate), offset, longint'(cmd.ref_chip), longint'(cmd.ref_code_frac),
+                          longint'(cmd.ref_sec_idx));
+    check(
+        seen.payload.nco.chip_idx == CHIP_IDX_W'(phase.chip) && seen.payload.nco.code_frac == CODE_FRAC_W'(phase.frac) &&
+          seen.payload.nco.ms_idx == MS_IDX_W'(phase.ms) && seen.payload.nco.sec_idx == SEC_IDX_W'(phase.sec) &&
+          seen.payload.nco.code_rate == CODE_RATE_W'(phase.code_rate) && seen.payload.nco.carr_rate == cmd.carr_rate,
+        $sformatf(
+        "start at offset %0d: chip %0d frac %h ms %0d sec %0d, expected %0d %h %0d %0d",
+        offset,
+        seen.payload.nco.chip_idx,
+        seen.payload.nco.code_frac,
+        seen.payload.nco.ms_idx,
+        seen.payload.nco.sec_idx,
+        phase.chip,
+        phase.frac,
+        phase.ms,
+        phase.sec
+        ));
+    begin
+      real expect_real;
+      real got_real;
+      real diff;
+      expect_real = handoff_real(
+          longint'(cmd.carr_rate),
+          offset,
+          longint'(cmd.ref_chip),
+          longint'(cmd.ref_code_frac),
+          longint'(cmd.ref_sec_idx)
+      );
+      got_real = real'(phase.sec) * real'(PRIMARY_LEN) + real'(phase.chip) + real'(phase.frac) / TWO_32;
+      diff = got_real - expect_real;
+      if (diff > 0.5 * PRIMARY_LEN * SECONDARY_LEN) diff = diff - PRIMARY_LEN * SECONDARY_LEN;
+      if (diff < -0.5 * PRIMARY_LEN * SECONDARY_LEN) diff = diff + PRIMARY_LEN * SECONDARY_LEN;
+      check(diff < 0.02 && diff > -0.02, $sformatf("integer and floating-point models differ by %f chips", diff));
+    end
+  endtask
+
+  function automatic longint signed48(sample_n_t value);
+    return longint'({{16{value[SAMPLE_N_W-1]}}, value});
+  endfunction
+
+  task automatic test_handoff_exact();
+    bit accepted;
+    int starts;
+    longint period_samples;
+    longint offsets[$];
+    $display("%s: random offsets", name);
+    starts = 0;
+    for (int k = 0; k < 200; k++) begin
+      longint delta;
+      case ($urandom_range(
+          5
+      ))
+        0: delta = longint'($urandom_range(64));
+        1: delta = -longint'($urandom_range(64)) - 2000;
+        2: delta = longint'($urandom_range(32'hFF_0000));
+        3: delta = -longint'($urandom_range(32'hFF_0000));
+        default: delta = longint'($urandom_range(32'h1FE_0000)) - longint'(32'hFF_0000);
+      endcase
+      exact_start(k % NUM_CHANNELS, delta, $urandom_range(12), accepted);
+      check(accepted, $sformatf("start at offset %0d refused", delta));
+      starts += accepted;
+    end
+    $display("%s: wrap corners", name);
+    period_samples = longint'(PRIMARY_LEN) * SAMPLES_PER_CHIP;
+    offsets = '{
+        0,
+        1,
+        -1,
+        period_samples,
+        -period_samples,
+        period_samples + 1,
+        2 * period_samples,
+        longint'(CHIPS_PER_MS) * SAMPLES_PER_CHIP
+    };
+    foreach (offsets[k]) begin
+      for (int shape = 0; shape < 10; shape++) begin
+        exact_start((k * 10 + shape) % NUM_CHANNELS, offsets[k], shape, accepted);
+        starts += accepted;
+      end
+    end
+    $display("%s: offsets past the limit", name);
+    exact_start(1, DELTA_LIMIT * 4, 12, accepted);
+    check(!accepted, "offset far past the limit refused");
+    exact_start(2, -DELTA_LIMIT * 4, 12, accepted);
+    check(!accepted, "negative offset far past the limit refused");
+    exact_start(3, DELTA_LIMIT - 4000, 12, accepted);
+    check(accepted, "offset just inside the limit taken");
+    $display("%s: %0d starts checked bit for bit", name, starts);
+    check(late_starts == 0, $sformatf("%0d late starts", late_starts));
+  endtask
+
+  // Test: results are handed off to free or named channels
+  task automatic test_handoff();
+    acq_result_t result;
+    acq_job_t job;
+    mgr_event_t head;
+    bit valid;
+    int starts;
+    int frac_list[4] = '{0, 1, 128, 255};
+    $display("%s: handing off %0d results", name, NUM_CHANNELS);
+    engine_ready <= 1'b1;
+    handoff_cfg  <= handoff_cfg_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+    wait_cycles(2);
+    starts = 0;
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      int q;
+      int d;
+      int first_seen;
+      sample_n_t n0;
+      job = random_job();
+      job.handoff = 1'b1;
+      job.auto_assign = 1'b1;
+      job.antenna = ANTENNA_W'($urandom_range(NUM_ANTENNAS - 1));
+      q = (k % 4 == 0) ? (k % 8 == 0 ? 0 : CODE_PHASES - 1) : $urandom_range(CODE_PHASES - 1);
+      d = $urandom_range(200) - 100;
+      n0 = sample_now - SAMPLE_N_W'($urandom_range(3_000_000));
+      first_seen = lane_seen.size();
+      result = make_result(job, 1'b1, q, d, n0, frac_list[k%4]);
+      send_result(result);
+      wait_idle();
+      check(lane_seen.size() == first_seen + 1, $sformatf(
+            "result %0d gave %0d lane commands", k, lane_seen.size() - first_seen));
+      if (lane_seen.size() == first_seen + 1) begin
+        check(lane_seen[first_seen].channel == k, $sformatf(
+              "result %0d started channel %0d, expected the lowest free", k, lane_seen[first_seen].channel));
+        check_start(lane_seen[first_seen], result, $sformatf("result %0d", k));
+        starts++;
+      end
+      if (loop_seen.size() > 0) begin
+        loop_cmd_t init;
+        init = loop_seen[$];
+        check(
+            init.kind == LOOP_ITEM_INIT && init.sec_code == job.sec_code && init.cfg == handoff_cfg.loop_cfg &&
+              init.start_sample == lane_seen[$].apply,
+            $sformatf("result %0d: loop init", k));
+      end
+      pop_event(head, valid);
+      check(valid && head.kind == MGR_EVENT_RESULT && head.result == result, $sformatf("result %0d: result event", k));
+      pop_event(head, valid);
+      check(valid && head.kind == MGR_EVENT_STARTED && int'(head.channel) == k, $sformatf("result %0d: started event", k
+            ));
+    end
+    $display("%s: %0d channels started from results", name, starts);
+
+    // No free channel left
+    job = random_job();
+    job.handoff = 1'b1;
+    job.auto_assign = 1'b1;
+    send_result(make_result(job, 1'b1, 100, 3, sample_now - 1000, 0));
+    wait_idle();
+    pop_event(head, valid);
+    pop_event(head, valid);
+    check(valid && head.kind == MGR_EVENT_NO_CHANNEL, "a result with no free channel gives NO_CHANNEL");
+
+    // A failing result and a result without handoff start nothing
+    begin
+      int first_seen;
+      first_seen = lane_seen.size();
+      send_cmd(blank_cmd(HOST_CMD_RELEASE, 5));
+      wait_idle();
+      job.handoff = 1'b1;
+      job.auto_assign = 1'b0;
+      job.channel = 5;
+      send_result(make_result(job, 1'b0, 100, 3, sample_now - 1000, 0));
+      job.handoff = 1'b0;
+      send_result(make_result(job, 1'b1, 100, 3, sample_now - 1000, 0));
+      wait_idle();
+      check(lane_seen.size() == first_seen + 1, "only the release reaches the lane");
+      job.handoff = 1'b1;
+      result = make_result(job, 1'b1, 4000, -7, sample_now - 5000, 77);
+      send_result(result);
+      wait_idle();
+      check(lane_seen.size() == first_seen + 2 && lane_seen[$].channel == 5, "a named channel is started");
+      if (lane_seen.size() == first_seen + 2) check_start(lane_seen[$], result, "named");
+    end
+  endtask
+
+  // Test: eight handoffs to one lane in a burst, none late
+  task automatic test_handoff_burst();
+    acq_result_t results[8];
+    int first_seen;
+    $display("%s: eight results for the channels of lane 0", name);
+    engine_ready <= 1'b1;
+    first_seen = lane_seen.size();
+    for (int k = 0; k < 8; k++) begin
+      acq_job_t job;
+      job = random_job();
+      job.handoff = 1'b1;
+      job.auto_assign = 1'b0;
+      job.channel = channel_t'(k);
+      results[k] = make_result(
+          job,
+          1'b1,
+          $urandom_range(
+              CODE_PHASES - 1
+          ),
+          $urandom_range(
+              160
+          ) - 80,
+          sample_now - SAMPLE_N_W'($urandom_range(
+              2_000_000
+          )),
+          $urandom_range(
+              255)
+      );
+      send_result(results[k]);
+    end
+    wait_idle();
+    check(lane_seen.size() == first_seen + 8, $sformatf("%0d starts, expected 8", lane_seen.size() - first_seen));
+    for (int k = first_seen; k < lane_seen.size(); k++) begin
+      int ch;
+      ch = lane_seen[k].channel;
+      if (ch < 8) check_start(lane_seen[k], results[ch], $sformatf("burst channel %0d", ch));
+      if (k > first_seen)
+        $display(
+            "%s: start %0d applies %0d samples after the one ahead of it",
+            name,
+            k - first_seen,
+            longint'(lane_seen[k].apply - lane_seen[k-1].apply)
+        );
+    end
+    check(late_starts == 0, $sformatf("%0d late starts", late_starts));
+    check(dut.lane_free[0] - lane_seen[first_seen].taken < 8 * 64, "the burst fits its bound");
+  endtask
+
+  // Engine model: answer every job after a short search, passing when asked
+  bit answer_pass[NUM_CHANNELS];
+  int answered = 0;
+  int block_misses = 0;
+
+  task automatic answer_jobs(int count, int limit);
+    int waited;
+    waited = 0;
+    while (answered < count && waited < limit) begin
+      if (jobs_seen.size() > answered) begin
+        acq_job_t job;
+        sample_n_t n0;
+        longint q;
+        int block;
+        int first;
+        int last;
+        bit covered;
+        real phase;
+        job = jobs_seen[answered];
+        n0 = jobs_taken[answered] - SAMPLE_N_W'(ACQ_SNAPSHOT_SAMPLES * DECIMATION * int'(job.noncoh_count == 0 ? 1 :
+                                                                                            job.noncoh_count));
+        phase = true_phase(int'(job.channel), n0);
+        q = longint'(phase * 4.0);
+        block = int'(q / NUM_HYPOTHESES);
+        first = int'(job.first_block);
+        last = int'(job.last_block);
+        covered = (first <= last) ? (block >= first && block <= last) : (block >= first || block <= last);
+        if (!covered) block_misses++;
+        wait_cycles(500);
+        send_result(make_result(job, answer_pass[job.channel], int'(q), int'(job.centre_doppler), n0, 0));
+        answered++;
+      end else begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+  endtask
+
+  // Code phase of a tracked channel, from its last epoch and rate
+  sample_n_t true_epoch[NUM_CHANNELS];
+  logic signed [31:0] true_rate[NUM_CHANNELS];
+
+  function automatic real true_phase(int channel, sample_n_t n);
+    real rate;
+    real phase;
+    rate  = (real'(CODE_RATE_NOMINAL) + real'(floor_div(longint'(true_rate[channel]), 1540))) / TWO_32;
+    phase = real'(longint'(n - true_epoch[channel])) * rate;
+    phase = phase - real'(PRIMARY_LEN) * $floor(phase / real'(PRIMARY_LEN));
+    return phase;
+  endfunction
+
+  // Test: every channel loses lock at once and is reacquired or released
+  task automatic test_reacq_all();
+    gen_t generation[NUM_CHANNELS];
+    int starts[NUM_CHANNELS];
+    int stops[NUM_CHANNELS];
+    int jobs_per_channel[NUM_CHANNELS];
+    int first_seen;
+    int waiting;
+    $display("%s: starting %0d channels with reacquisition set", name, NUM_CHANNELS);
+    reacq_cfg <= '{coarse_bins: 4'd3, noncoh_count: 3'd2, power_shift: 5'd4, t1: 16'h0300, t2: 16'h0180};
+    engine_ready <= 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      // Channel 0 is searched first, on the antenna that the idle engine has been capturing
+      host_start(c, 1'b1, generation[c], (c == 0) ? 0 : -1);
+      answer_pass[c] = (c % 3 != 2);
+    end
+    first_seen = lane_seen.size();
+    $display("%s: loss of lock on every channel", name);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      true_epoch[c] = sample_now - SAMPLE_N_W'($urandom_range(409_200));
+      true_rate[c]  = $signed(32'($urandom_range(600_000))) - 32'sd300_000;
+      send_loss(c, generation[c], true_epoch[c], true_rate[c]);
+    end
+    wait_cycles(20);
+    check(status.reacq_pending == MAX_CHANNELS'({NUM_CHANNELS{1'b1}}), $sformatf(
+          "reacquisition bitmap %h", status.reacq_pending));
+    answered = 0;
+    engine_ready <= 1'b1;
+    answer_jobs(NUM_CHANNELS, 2_000_000);
+    wait_idle();
+    foreach (starts[c]) begin
+      starts[c] = 0;
+      stops[c] = 0;
+      jobs_per_channel[c] = 0;
+    end
+    foreach (jobs_seen[k]) begin
+      if (int'(jobs_seen[k].channel) < NUM_CHANNELS) jobs_per_channel[jobs_seen[k].channel]++;
+      check(
+          jobs_seen[k].reacq && jobs_seen[k].gen == generation[jobs_seen[k].channel] &&
+            jobs_seen[k].handoff && !jobs_seen[k].auto_assign,
+          $sformatf("reacquisition job %0d fields", k));
+    end
+    for (int k = first_seen; k < lane_seen.size(); k++) begin
+      if (lane_seen[k].payload.op == CMD_START) starts[lane_seen[k].channel]++;
+      if (lane_seen[k].payload.op == CMD_STOP) stops[lane_seen[k].channel]++;
+    end
+    waiting = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (jobs_per_channel[c] != 1) waiting++;
+      if (answer_pass[c] && starts[c] != 1) waiting++;
+      if (!answer_pass[c] && stops[c] != 1) waiting++;
+    end
+    check(waiting == 0, $sformatf("%0d channels searched, restarted or released wrongly", waiting));
+    check(status.reacq_pending == '0, $sformatf("bitmap %h left after the searches", status.reacq_pending));
+    check(block_misses == 0, $sformatf("%0d searches missed the channel's code phase", block_misses));
+
+    // A narrow search only when the engine has captured a fresh window since its last job
+    begin
+      int narrow;
+      int wrong;
+      narrow = 0;
+      wrong  = 0;
+      foreach (jobs_seen[k]) begin
+        bit full;
+        full = (jobs_seen[k].first_block == 0) && (int'(jobs_seen[k].last_block) == ACQ_BLOCKS - 1);
+        if (!full) narrow++;
+        if (!full && k > 0 && longint'(jobs_taken[k] - jobs_taken[k-1]) < longint'(ACQ_SNAPSHOT_SAMPLES * DECIMATION))
+          wrong++;
+      end
+      check(narrow > 0, "the first search after a long idle is narrow");
+      check(wrong == 0, $sformatf("%0d narrow searches without a fresh window", wrong));
+      $display("%s: %0d narrow searches", name, narrow);
+    end
+    check(late_starts == 0, $sformatf("%0d late starts", late_starts));
+
+    // Every event enters the queue or is counted as dropped, with nothing popped
+    wait_cycles(20);
+    check(status.event_valid && int'(status.event_drop_count) + event_pushes == 3 * NUM_CHANNELS, $sformatf(
+          "%0d events queued and %0d dropped, expected %0d in all",
+          event_pushes,
+          status.event_drop_count,
+          3 * NUM_CHANNELS
+          ));
+    $display("%s: %0d searches, %0d restarts", name, jobs_seen.size(), lane_seen.size() - first_seen);
+  endtask
+
+  // Test: stop or release while a reacquisition waits or searches, and stale results
+  task automatic test_reacq_stop();
+    gen_t generation[4];
+    int first_seen;
+    acq_job_t job;
+    $display("%s: stop while queued", name);
+    engine_ready <= 1'b0;
+    for (int c = 0; c < 4; c++) host_start(c, 1'b1, generation[c]);
+    for (int c = 0; c < 4; c++) begin
+      true_epoch[c]  = sample_now - 100;
+      true_rate[c]   = 32'sd1000;
+      answer_pass[c] = 1'b1;
+    end
+    send_loss(0, generation[0], true_epoch[0], true_rate[0]);
+    send_loss(1, generation[1], true_epoch[1], true_rate[1]);
+    wait_cycles(10);
+    send_cmd(blank_cmd(HOST_CMD_STOP, 0));
+    send_cmd(blank_cmd(HOST_CMD_RELEASE, 1));
+    wait_idle();
+    check(status.reacq_pending[1:0] == 2'b00, "stop and release clear the bit");
+    engine_ready <= 1'b1;
+    wait_cycles(300);
+    check(jobs_seen.size() == 0, $sformatf("%0d searches issued for stopped channels", jobs_seen.size()));
+
+    $display("%s: stop while the search runs", name);
+    send_loss(2, generation[2], true_epoch[2], true_rate[2]);
+    send_loss(3, generation[3], true_epoch[3], true_rate[3]);
+    wait_cycles(400);
+    check(jobs_seen.size() == 2, $sformatf("%0d searches, expected 2", jobs_seen.size()));
+    send_cmd(blank_cmd(HOST_CMD_STOP, 2));
+    send_cmd(blank_cmd(HOST_CMD_RELEASE, 3));
+    wait_idle();
+    check(status.reacq_pending[3:2] == 2'b00, "stop and release clear the search");
+    first_seen = lane_seen.size();
+    foreach (jobs_seen[k]) begin
+      job = jobs_seen[k];
+      send_result(make_result(job, 1'b1, 400, int'(job.centre_doppler), sample_now - 1000, 0));
+      send_result(make_result(job, 1'b0, 400, int'(job.centre_doppler), sample_now - 1000, 0));
+    end
+    wait_idle();
+    check(lane_seen.size() == first_seen, $sformatf(
+          "%0d lane commands from stale results", lane_seen.size() - first_seen));
+    check(status.active[3:0] == 4'b0000, "stopped channels stay stopped");
+  endtask
+
+  // Test: host commands, including a rate write
+  task automatic test_commands();
+    gen_t generation;
+    host_cmd_t cmd;
+    int first_seen;
+    $display("%s: start, rate write, move, stop", name);
+    engine_ready <= 1'b0;
+    host_start(9, 1'b0, generation);
+    check(status.active[9], "channel 9 active");
+    cmd = blank_cmd(HOST_CMD_LOOP, 9);
+    cmd.rates = 1'b1;
+    cmd.carr_rate = 32'sd123456;
+    cmd.ref_code_frac = CODE_RATE_NOMINAL + 32'd80;
+    cmd.move_sample = sample_now + 500;
+    first_seen = loop_seen.size();
+    send_cmd(cmd);
+    wait_idle();
+    check(
+        loop_seen.size() == first_seen + 1 && loop_seen[$].kind == LOOP_ITEM_RATES && loop_seen[$].carr_rate == cmd.carr_rate &&
+          loop_seen[$].code_rate == cmd.ref_code_frac && loop_seen[$].start_sample == cmd.move_sample &&
+          loop_seen[$].gen == generation,
+        "rate write reaches the loop engine");
+    cmd.rates = 1'b0;
+    cmd.loop_cfg.reacquire = 1'b1;
+    send_cmd(cmd);
+    wait_idle();
+    check(loop_seen[$].kind == LOOP_ITEM_SETTINGS && loop_seen[$].cfg == cmd.loop_cfg,
+          "settings reach the loop engine");
+    if (NUM_ANTENNAS > 1) begin
+      cmd = blank_cmd(HOST_CMD_MOVE, 9);
+      cmd.move_sample = sample_now + 120;
+      first_seen = lane_seen.size();
+      send_cmd(cmd);
+      wait_idle();
+      check(
+          lane_seen.size() == first_seen + 1 && lane_seen[$].payload.op == CMD_MOVE &&
+            lane_seen[$].apply == cmd.move_sample,
+          "move applies at its sample");
+    end
+    first_seen = error_events;
+    send_cmd(blank_cmd(HOST_CMD_START, 9));
+    wait_idle();
+    check(error_events == first_seen + 1, "start of an active channel is refused");
+    send_cmd(blank_cmd(HOST_CMD_RELEASE, 9));
+    wait_idle();
+    check(!status.active[9] && lane_seen[$].payload.op == CMD_STOP && lane_seen[$].gen == generation + 1'b1,
+          "release stops the channel");
+    check(late_starts == 0, $sformatf("%0d late commands", late_starts));
+  endtask
+
+  // Test: reset in mid-traffic, then a command and a push in the first cycle after it
+  task automatic test_reset();
+    gen_t generation;
+    host_cmd_t cmd;
+    acq_job_t job;
+    $display("%s: traffic before the reset", name);
+    engine_ready <= 1'b0;
+    host_start(2, 1'b1, generation);
+    host_start(3, 1'b0, generation);
+    for (int k = 0; k < 5; k++) push_job(random_job());
+    send_loss(2, dut.gen[2], sample_now - 50, 32'sd5000);
+    fork
+      send_cmd(random_start(11));
+      push_job(random_job());
+    join
+    wait_cycles(3);
+    $display("%s: reset with commands, jobs and a reacquisition in flight", name);
+    rst_n <= 1'b0;
+
+    // The core reset also resets the lanes, so the lane model forgets its loads and registers
+    foreach (lane_reg_busy[c]) lane_reg_busy[c] = 1'b0;
+    foreach (lane_last_load[l]) lane_last_load[l] = -1000;
+    wait_cycles(3);
+    check(!host_cmds.ready && !host_jobs.ready && !loss_events.ready && !acq_results.ready, "ports refuse in reset");
+    check(!lane_cmd.valid && !loop_cmds.valid && !acq_jobs.valid, "outputs idle in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    cmd = random_start(4);
+    host_cmds.valid = 1'b1;
+    host_cmds.data = cmd;
+    job = random_job();
+    host_jobs.valid = 1'b1;
+    host_jobs.data = job;
+    #1;
+    check(!host_cmds.ready && !host_jobs.ready, "ports refuse in the first cycle after reset");
+    @(posedge clk);
+    #1;
+    check(host_cmds.ready && host_jobs.ready, "ports take the transfer one cycle later");
+    @(posedge clk);
+    @(negedge clk);
+    host_cmds.valid = 1'b0;
+    host_jobs.valid = 1'b0;
+    lane_seen.delete();
+    jobs_seen.delete();
+    check(
+        status.active == '0 && status.reacq_pending == '0 && status.job_level <= 1 && !status.event_valid &&
+          status.job_refused_count == '0,
+        "state cleared by the reset");
+    engine_ready <= 1'b1;
+    wait_idle();
+    check(lane_seen.size() == 1 && lane_seen[0].channel == 4 && lane_seen[0].gen == 1,
+          "the first command after reset starts its channel with generation 1");
+    check(jobs_seen.size() == 1 && jobs_seen[0] == job, "the job held over the first cycle reaches the engine");
+    check(late_starts == 0, $sformatf("%0d late commands", late_starts));
+  endtask
+
+  initial begin
+    int unsigned seed;
+    string seed_name;
+    name = test_name();
+    if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "amber";
+    seed = seed_hash(seed_name);
+    void'($urandom(seed));
+    $display("%s: build %s, seed %s (%0d)", name, BUILD_NAME, seed_name, seed);
+    host_cmds.valid = 1'b0;
+    host_cmds.data = '0;
+    host_jobs.valid = 1'b0;
+    host_jobs.data = '0;
+    loss_events.valid = 1'b0;
+    loss_events.data = '0;
+    acq_results.valid = 1'b0;
+    acq_results.data = '0;
+    handoff_cfg = '0;
+    reacq_cfg = '{coarse_bins: 4'd3, noncoh_count: 3'd1, power_shift: 5'd2, t1: 16'h0300, t2: 16'h0180};
+    do_reset();
+    clear_seen();
+    case (name)
+      "mgr_job_refuse": test_job_refuse();
+      "mgr_handoff": test_handoff_exact();
+      "mgr_result_handoff": test_handoff();
+      "mgr_handoff_burst": test_handoff_burst();
+      "mgr_reacq_all": test_reacq_all();
+      "mgr_reacq_stop": test_reacq_stop();
+      "mgr_commands": test_commands();
+      "mgr_reset": test_reset();
+      default: check(1'b0, $sformatf("unknown test '%s'", name));
+    endcase
+    if (name == "mgr_result_handoff") check(status.event_drop_count == '0, "no event dropped");
+    $display("%s: %0d passed, %0d failed", name, passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule
