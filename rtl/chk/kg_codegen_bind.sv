@@ -1,7 +1,7 @@
 // Code generator checker binds
 
 bind kg_codegen kg_codegen_chk #(
-    .NUM_CLIENTS(NUM_CLIENTS)
+    .NUM_CLIENTS(ALL_CLIENTS)
 ) u_codegen_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -10,7 +10,9 @@ bind kg_codegen kg_codegen_chk #(
     .client_store (client_store),
     .client_addr  (client_addr),
     .client_gnt   (client_gnt),
-    .client_rvalid(client_rvalid)
+    .client_rvalid(client_rvalid),
+    .sync_read    (sync_read),
+    .sync_addr    (sync_addr)
 );
 
 bind kg_code_fetch kg_codegen_fetch_chk u_fetch_chk (

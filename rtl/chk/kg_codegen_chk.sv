@@ -5,14 +5,16 @@ module kg_codegen_chk
 #(
     parameter int NUM_CLIENTS = 1
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           ready,
-    input logic        [NUM_CLIENTS-1:0]                  client_req,
-    input code_store_e [NUM_CLIENTS-1:0]                  client_store,
-    input logic        [NUM_CLIENTS-1:0][CODE_ADDR_W-1:0] client_addr,
-    input logic        [NUM_CLIENTS-1:0]                  client_gnt,
-    input logic        [NUM_CLIENTS-1:0]                  client_rvalid
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic                                                ready,
+    input logic        [     NUM_CLIENTS-1:0]                  client_req,
+    input code_store_e [     NUM_CLIENTS-1:0]                  client_store,
+    input logic        [     NUM_CLIENTS-1:0][CODE_ADDR_W-1:0] client_addr,
+    input logic        [     NUM_CLIENTS-1:0]                  client_gnt,
+    input logic        [     NUM_CLIENTS-1:0]                  client_rvalid,
+    input logic                                                sync_read,
+    input logic        [SEC_STORE_ADDR_W-1:0]                  sync_addr
 );
 
   localparam int WAIT_W = $clog2(NUM_CLIENTS + 2);
@@ -49,6 +51,14 @@ module kg_codegen_chk
   // Filled stores stay filled until reset
   a_ready_holds :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && ready |=> ready);
+
+  // The synchronizer reads only filled words of the secondary store
+  a_sync_after_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_read |-> ready);
+
+  a_sync_address_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_read |-> sync_addr < SEC_STORE_ADDR_W'(SECONDARY_WORDS));
 
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_client
 

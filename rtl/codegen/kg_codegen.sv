@@ -8,19 +8,24 @@ module kg_codegen
     input  logic                clk,
     input  logic                rst_n,
            kg_code_rd_if.server code_rd,
+           kg_code_rd_if.server acq_rd,
+           kg_sec_rd_if.server  sec_rd,
     output logic                ready
 );
 
-  localparam int CLIENT_W = (NUM_CLIENTS > 1) ? $clog2(NUM_CLIENTS) : 1;
+  // The acquisition replica is the last client of the round robin
+  localparam int ALL_CLIENTS = NUM_CLIENTS + 1;
+  localparam int ACQ_CLIENT = NUM_CLIENTS;
+  localparam int CLIENT_W = $clog2(ALL_CLIENTS);
   localparam int PRIMARY_ADDR_W = $clog2(PRIMARY_WORDS);
   localparam int SECONDARY_ADDR_W = $clog2(SECONDARY_WORDS);
   localparam int BIT_W = 5;
 
-  logic [NUM_CLIENTS-1:0] client_req;
-  code_store_e [NUM_CLIENTS-1:0] client_store;
-  logic [NUM_CLIENTS-1:0][CODE_ADDR_W-1:0] client_addr;
-  logic [NUM_CLIENTS-1:0] client_gnt;
-  logic [NUM_CLIENTS-1:0] client_rvalid;
+  logic [ALL_CLIENTS-1:0] client_req;
+  code_store_e [ALL_CLIENTS-1:0] client_store;
+  logic [ALL_CLIENTS-1:0][CODE_ADDR_W-1:0] client_addr;
+  logic [ALL_CLIENTS-1:0] client_gnt;
+  logic [ALL_CLIENTS-1:0] client_rvalid;
   logic [CODE_WORD_W-1:0] read_data;
 
   logic primary_read;
@@ -53,19 +58,30 @@ module kg_codegen
   logic [SECONDARY_ADDR_W-1:0] secondary_read_addr;
   logic secondary_read_en;
   logic [CODE_WORD_W-1:0] secondary_word;
+  logic sync_read;
+  logic [SEC_STORE_ADDR_W-1:0] sync_addr;
+  logic [CODE_WORD_W-1:0] sync_word;
 
   logic issue_valid;
   code_store_e issue_store;
-  logic [NUM_CLIENTS-1:0] issue_client;
+  logic [ALL_CLIENTS-1:0] issue_client;
 
-  // Plain views of the port
-  assign client_req = code_rd.req;
-  assign client_store = code_rd.store;
-  assign client_addr = code_rd.addr;
-  assign code_rd.gnt = client_gnt;
-  assign code_rd.rvalid = client_rvalid;
+  // Plain views of the ports
+  assign client_req = {acq_rd.req, code_rd.req};
+  assign client_store = {acq_rd.store, code_rd.store};
+  assign client_addr = {acq_rd.addr, code_rd.addr};
+  assign code_rd.gnt = client_gnt[NUM_CLIENTS-1:0];
+  assign code_rd.rvalid = client_rvalid[NUM_CLIENTS-1:0];
   assign code_rd.rdata = read_data;
   assign code_rd.ready = ready;
+  assign acq_rd.gnt = client_gnt[ACQ_CLIENT];
+  assign acq_rd.rvalid = client_rvalid[ACQ_CLIENT];
+  assign acq_rd.rdata = read_data;
+  assign acq_rd.ready = ready;
+  assign sync_read = sec_rd.en;
+  assign sync_addr = sec_rd.addr;
+  assign sec_rd.rdata = sync_word;
+  assign sec_rd.ready = ready;
 
   // Fill sequencers
   kg_codegen_fill #(
@@ -100,7 +116,7 @@ module kg_codegen
 
   // Arbitrate clients
   kg_codegen_rr_pick #(
-      .WIDTH(NUM_CLIENTS)
+      .WIDTH(ALL_CLIENTS)
   ) u_pick (
       .request(client_req),
       .pointer(pointer),
@@ -113,7 +129,7 @@ module kg_codegen
     grant_store = STORE_PRIMARY;
     grant_addr  = '0;
     client_gnt  = '0;
-    for (int client = 0; client < NUM_CLIENTS; client++) begin
+    for (int client = 0; client < ALL_CLIENTS; client++) begin
       if (pick_index == CLIENT_W'(client)) begin
         grant_store        = client_store[client];
         grant_addr         = client_addr[client];
@@ -126,7 +142,7 @@ module kg_codegen
     if (!rst_n) begin
       pointer <= '0;
     end else if (grant) begin
-      pointer <= (pick_index == CLIENT_W'(NUM_CLIENTS - 1)) ? '0 : pick_index + 1'b1;
+      pointer <= (pick_index == CLIENT_W'(ALL_CLIENTS - 1)) ? '0 : pick_index + 1'b1;
     end
   end
 
@@ -172,6 +188,14 @@ module kg_codegen
     if (secondary_write) begin
       secondary_words[secondary_fill_addr] <= secondary_clear ? '0 :
           (secondary_word | (CODE_WORD_W'(1) << secondary_bit));
+    end
+  end
+
+  // Serve the synchronizer from its own read mux on the flops
+  always_ff @(posedge clk) begin
+    if (sync_read) begin
+      sync_word <= (sync_addr < SEC_STORE_ADDR_W'(SECONDARY_WORDS)) ?
+          secondary_words[SECONDARY_ADDR_W'(sync_addr)] : '0;
     end
   end
 
