@@ -5,7 +5,9 @@ The code generator (``kg_codegen``) holds the two Legendre sequences from
 which every B1C ranging code is formed. It fills them after reset and then
 serves word-wide reads to its clients through one round-robin read port. Each
 correlator lane has its own code fetch (``kg_code_fetch``), which is one
-client of that port. The fetch keeps, for each of the lane's eight channels,
+client of that port, and the acquisition replica is one more. The
+secondary-code synchronizer has a read port of its own on the secondary
+store. The fetch keeps, for each of the lane's eight channels,
 short chip buffers that run ahead of the channel's code phase, and answers a
 lookup of a chip index with the data and pilot chips around it and the
 secondary chip.
@@ -101,11 +103,15 @@ edge at which ``rst_n`` is high. A reset in the middle of the fill restarts it
 from the clear step, and ``ready`` is low from the first edge with ``rst_n``
 low until the fill completes again.
 
-Read port
----------
+Read ports
+----------
 
-``kg_codegen`` has one ``kg_code_rd_if.server`` port with ``NUM_CLIENTS``
-clients. The core gives one client to each lane, and client i is lane i.
+``kg_codegen`` has a ``kg_code_rd_if.server`` port with ``NUM_CLIENTS``
+clients for the lanes, a second ``kg_code_rd_if.server`` port with one client
+for the acquisition replica, and a ``kg_sec_rd_if.server`` port for the
+synchronizer. The core sets ``NUM_CLIENTS`` to the number of lanes, and client
+i is lane i. The arbiter sees K = ``NUM_CLIENTS`` + 1 clients, with the
+replica as client K − 1 (7 clients in survey, 3 in lite).
 
 .. list-table::
    :header-rows: 1
@@ -121,12 +127,20 @@ clients. The core gives one client to each lane, and client i is lane i.
      - Core clock and synchronous reset
    * - ``code_rd``
      - ``kg_code_rd_if.server``
-     - Read port
+     - Read port of the lanes
+   * - ``acq_rd``
+     - ``kg_code_rd_if.server``, one client
+     - Read port of the acquisition replica
+   * - ``sec_rd``
+     - ``kg_sec_rd_if.server``
+     - Synchronizer read port on the secondary store
    * - ``ready``
      - out
      - Both stores are filled
 
-The signals of the read port are these.
+The signals of the lane port are these. The replica port has the same
+signals for its single client, with its own ``gnt``, ``rvalid`` and
+``rdata``.
 
 .. list-table::
    :header-rows: 1
@@ -163,16 +177,49 @@ while ``ready`` is low. ``rvalid[i]`` is high exactly 2 cycles after
 ``gnt[i]``, with the word in ``rdata``. Any address at or above the store's
 word count returns an undefined word.
 
-Grants rotate. A pointer names the client with the highest priority, and the
-grant goes to the first requesting client at or after the pointer, in
-increasing index order with wrap. After a grant the pointer moves to the
-client after the one granted. Reset sets the pointer to client 0. A client
-that holds a request is therefore granted within ``NUM_CLIENTS`` cycles once
-``ready`` is high.
+Grants rotate over all K clients, the replica included. A pointer names the
+client with the highest priority, and the grant goes to the first requesting
+client at or after the pointer, in increasing index order with wrap. After a
+grant the pointer moves to the client after the one granted. Reset sets the
+pointer to client 0. A client that holds a request is therefore granted within
+K cycles once ``ready`` is high.
 
-Because both stores return their words on the one ``rdata`` bus, a primary
-and a secondary read are never granted in the same cycle. The port delivers
-one word per cycle in total.
+A primary and a secondary read are never granted in the same cycle, so the
+two ports together deliver one word per cycle. The replica normally reads the
+primary store, and it may read the secondary store in the same way as a
+lane.
+
+Synchronizer port
+~~~~~~~~~~~~~~~~~
+
+The synchronizer port reads the secondary store only, through its own read
+multiplexer on the flops, so it is never refused and never delays the other
+clients.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction at the server
+     - Meaning
+   * - ``en``
+     - in
+     - Read the word at ``addr``
+   * - ``addr``
+     - in
+     - Word index, 7 bits, below 113
+   * - ``rdata``
+     - out
+     - The word, valid in the cycle after ``en``
+   * - ``ready``
+     - out
+     - Both stores are filled
+
+A read in a cycle with ``en`` high returns the word in ``rdata`` in the next
+cycle. ``rdata`` holds its value in cycles that follow a cycle without
+``en``. You must not raise ``en`` while ``ready`` is low or with an address
+of 113 or more. The checker asserts both, and the port returns zero for such
+an address.
 
 Code fetch
 ----------
@@ -248,7 +295,7 @@ load it is low for 384 cycles (``LOAD_GAP``), counting the cycle after the
 load as the first, and it stays low beyond that while any slot of the fetch is
 still filling (see below). A load replaces everything the fetch knew about the
 slot, including reads still in flight for it. The first lookup of a loaded
-slot may come 128 cycles (``LOAD_WAIT``) after the load, and must not come
+slot may come 144 cycles (``LOAD_WAIT``) after the load, and must not come
 earlier. Its chip index is ``load_chip`` or the next chip, and its secondary
 index is ``load_sec_idx`` or the next one.
 
@@ -323,7 +370,7 @@ Refill bound
 ~~~~~~~~~~~~
 
 The bound below shows that a buffer never runs dry under the lookup rules,
-with K clients of the read port all requesting (K = 6 in survey, 2 in lite).
+with all K clients of the arbiter requesting (K = 7 in survey, 3 in lite).
 
 * A presented request is granted within K cycles, and its values are in the
   buffer 4 cycles after the grant. At most 3 requests of the fetch are ahead
@@ -332,8 +379,8 @@ with K clients of the read port all requesting (K = 6 in survey, 2 in lite).
   once, plus the filling requests of loads. A load causes at most 30 filling
   requests (5 per stream), and the ``LOAD_GAP`` of 384 cycles lets at most 3
   loads fall into any wait. The wait is therefore at most
-  W = (3 + 47 + 3 × 30) × K + 7 = 847 cycles for K = 6.
-* In W cycles a slot's chip index steps at most 14 times (at most once per 64
+  W = (3 + 47 + 3 × 30) × K + 7 = 987 cycles for K = 7.
+* In W cycles a slot's chip index steps at most 16 times (at most once per 64
   cycles in survey, once per 160 in lite).
 * A refill appends 32 values unless it starts inside a word or ends at the
   end of the store or of the period. At most three such short refills come
@@ -341,23 +388,43 @@ with K clients of the read port all requesting (K = 6 in survey, 2 in lite).
   values.
 * A stream asks at 64 values. In the worst case it then gets three short
   refills and a full one, each after a wait of W, and holds at least
-  64 − 4 × 14 + 5 = 13 values before the full one lands. A lookup needs 3.
+  64 − 4 × 16 + 5 = 5 values before the full one lands. A lookup needs 3.
 
 A stream enters this steady state when it first holds more than 64 values,
 which for a filling stream ends its filling and for a restarted secondary
 stream ends the slot's secondary resynchronization. Before that, a load is
 covered by ``LOAD_WAIT``: the 16 most urgent filling requests (3 per primary
 stream, 2 per secondary stream) are served first and land within
-(3 + 16) × K + 9 = 123 cycles for K = 6.
+(3 + 16) × K + 9 cycles. That is 66 cycles in lite and 142 cycles in survey
+(K = 7), both within the 144 cycles of ``LOAD_WAIT``. The code generator tests
+run the worst case, with every lane loading at once and the replica asking on
+every cycle, and see no lookup with ``chips_ok`` low.
 
-Not built yet
--------------
+Verification
+------------
 
-Two further users of the stores are planned and are not part of the design
-yet:
+The code generator testbench (``dv/unit/codegen``) checks every returned word
+against Legendre sequences computed in the testbench. In every fetch test the
+replica port asks for a random word on every cycle and the synchronizer port
+reads a random secondary word on every cycle, both checked, while the lanes'
+fetches run their lookups, so the lanes see the worst arbitration. The store
+test also checks the grant order over the two lanes and the replica against a
+model of the round robin. The bound checkers assert the grant rules, the
+2-cycle return, the synchronizer port rules and ``chips_ok`` for every lookup
+that keeps the rules.
 
-* the secondary-code synchronizer, which gets its own read port on the
-  secondary store because it reads about two words per cycle;
-* the acquisition replica generator, which will be one more client of the
-  read port. Adding clients raises K in the refill bound, which holds for K
-  up to 6 with the present buffer depth and ``LOAD_GAP``.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Survey
+     - Lite
+   * - ``codegen_store``
+     - pass (both simulators)
+     - pass (both simulators)
+   * - ``codegen_fetch_points``, ``_sweep_w``, ``_sweep_p``, ``_stress``,
+       ``_jump``, ``_period``
+     - pass (both simulators)
+     - pass (both simulators)
+
+These results are for seeds ``amber`` and ``birch``.

@@ -166,9 +166,9 @@ at every sample equals the loaded phase plus the sum of the rates in force at
 each earlier sample, bit for bit.
 
 A START is loaded into the lane's code fetch when it is accepted, and the code
-fetch needs 128 cycles after a load before the first lookup. So a START must be
-accepted at least 128 cycles before the ``slot_start`` of its apply sample (16
-samples in survey, 7 in lite). The code fetch also takes at most one load per
+fetch needs 144 cycles after a load before the first lookup. So a START must be
+accepted at least 144 cycles before the ``slot_start`` of its apply sample (18
+samples in survey, 8 in lite). The code fetch also takes at most one load per
 384 cycles, so ``cmd_update.ready`` stays low for a second START to the same
 lane within that time. A START accepted by cycle k + 5 of a slot stops that
 slot's lookup for channel k. From then until the START applies, the channel

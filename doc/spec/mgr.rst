@@ -114,7 +114,7 @@ far enough ahead for the loop engine's queue.
 Start scheduling
 ----------------
 
-A lane takes a START only at least 128 cycles before the slot of its apply sample, takes one START
+A lane takes a START only at least 144 cycles before the slot of its apply sample, takes one START
 per 384 cycles into its code fetch, and holds a channel's next command until the previous one has
 applied. The lane port is one queue in command order, so a command waits for the lane of every
 command ahead of it. The manager therefore books the port. It keeps ``port_free``, the sample from
@@ -135,9 +135,9 @@ MOVE                       a = max(e, port_free)                move_sample, whi
 constant   meaning                                    survey  lite
 =========  =========================================  ======  ====
 PIPE       pipeline and queue latency, in samples     5       3
-FETCH      START lead over the sample it is taken in  21      12
+FETCH      START lead over the sample it is taken in  23      13
 LOAD       code-fetch interval, in samples            49      21
-MINLEAD    least lead that the lane needs             17      8
+MINLEAD    least lead that the lane needs             19      9
 =========  =========================================  ======  ====
 
 A command is booked when it enters the pipeline, before its checks, so a refused command can only
@@ -149,8 +149,8 @@ phase, because the handoff is computed for the booked sample.
 
 The bound follows from the table. With nothing booked, a START entering at sample n applies at n +
 PIPE + FETCH, and k STARTs to one lane in a burst apply at most at n + PIPE + FETCH + (k - 1) x LOAD.
-Eight handoffs to one lane therefore all apply within 369 samples (9.0 us) in survey and 162
-samples (9.9 us) in lite. A command for a channel right after another one waits for the first one
+Eight handoffs to one lane therefore all apply within 371 samples (9.1 us) in survey and 163
+samples (10.0 us) in lite. A command for a channel right after another one waits for the first one
 to apply, and a MOVE holds the port until its sample, which is at most 255 samples ahead.
 
 Handoff arithmetic

@@ -26,7 +26,7 @@ module kg_codegen_fetch_chk
 );
 
   localparam int NUM_SLOTS = CHANNELS_PER_LANE;
-  localparam int LOAD_WAIT = 128;
+  localparam int LOAD_WAIT = 144;
   localparam int AGE_W = 9;
   localparam int HISTORY = 7;
 

@@ -43,7 +43,8 @@ module kg_mgr_chk
 );
 
   // Least lead of a START over the sample in which the lane takes it
-  localparam int MIN_START_LEAD = (128 + 2 * CYCLES_PER_SAMPLE - 1) / CYCLES_PER_SAMPLE;
+  localparam int LOAD_WAIT = 144;
+  localparam int MIN_START_LEAD = (LOAD_WAIT + 2 * CYCLES_PER_SAMPLE - 1) / CYCLES_PER_SAMPLE;
 
   // Hold outputs until taken
   a_lane_stable :

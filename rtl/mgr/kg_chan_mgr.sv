@@ -25,9 +25,11 @@ module kg_chan_mgr
     output logic               mgr_event
 );
 
-  // Start scheduling, in samples. A lane takes a START at least 128 cycles before its apply slot and
-  // loads its code fetch at most once per 384 cycles.
-  localparam int MIN_START_LEAD = (128 + 2 * CYCLES_PER_SAMPLE - 1) / CYCLES_PER_SAMPLE;
+  // Start scheduling, in samples. A lane takes a START at least LOAD_WAIT cycles before its apply
+  // slot and loads its code fetch at most once per 384 cycles. LOAD_WAIT covers the 142-cycle worst
+  // refill of a newly loaded code with seven clients on the store.
+  localparam int LOAD_WAIT = 144;
+  localparam int MIN_START_LEAD = (LOAD_WAIT + 2 * CYCLES_PER_SAMPLE - 1) / CYCLES_PER_SAMPLE;
   localparam int FETCH_SAMPLES = MIN_START_LEAD + 4;
   localparam int LOAD_SAMPLES = (384 + 2 * CYCLES_PER_SAMPLE - 1) / CYCLES_PER_SAMPLE;
   localparam int PIPE_SAMPLES = (32 + CYCLES_PER_SAMPLE - 1) / CYCLES_PER_SAMPLE + 1;

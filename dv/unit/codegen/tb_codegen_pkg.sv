@@ -10,7 +10,7 @@ package tb_codegen_pkg;
   localparam int REF_PRIMARY_LEN = 10230;
   localparam int REF_SECONDARY_N = 3607;
   localparam int REF_SECONDARY_LEN = 1800;
-  localparam int LOAD_WAIT = 128;
+  localparam int LOAD_WAIT = 144;
   localparam int LOAD_GAP = 384;
   localparam int SEC_RESYNC = 8192;
   localparam int JUMP_RECOVERY = 256;
@@ -107,6 +107,26 @@ package tb_codegen_pkg;
     int chip_jump_every;
     int sec_jump_every;
   } job_t;
+
+  // Lookup expected by a lane stand-in
+  typedef struct {
+    int issued;
+    int slot;
+    int job_id;
+    int chip;
+    int sec;
+    logic [2:0] data;
+    logic [2:0] pilot;
+    bit sec_value;
+    bit must_ok;
+    bit check_sec;
+  } lookup_expect_t;
+
+  // Word read by a side client
+  typedef struct {
+    kg_pkg::code_store_e store;
+    int                  addr;
+  } side_read_t;
 
   job_t job_pool[$];
   int jobs_started;
