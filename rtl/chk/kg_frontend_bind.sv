@@ -13,3 +13,14 @@ bind kg_slot_timer kg_frontend_chk #(
     .paired        (paired),
     .underrun_event(underrun_event)
 );
+
+bind kg_frontend kg_frontend_blank_chk u_blank_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .slot_started   (slot_started),
+    .blank_started  (blank_started),
+    .blank_enable   (blank_enable),
+    .blank_threshold(blank_threshold),
+    .sample_valid   (sample_valid),
+    .blank_count    (blank_count)
+);

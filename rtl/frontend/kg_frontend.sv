@@ -39,33 +39,38 @@ module kg_frontend
 
   typedef logic [SAMPLE_W:0] magnitude_t;
 
-  raw_sample_t                fifo_data;
-  logic                       fifo_pop;
+  raw_sample_t                 fifo_data;
+  logic                        fifo_pop;
 
-  logic                       code_valid;
-  logic                       code_present;
+  logic                        code_valid;
+  logic                        code_present;
   // Only the lite build mixes
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [        1:0] code_mix_phase;
+  logic         [         1:0] code_mix_phase;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [PHASE_W-1:0] code_decim_phase;
+  logic         [ PHASE_W-1:0] code_decim_phase;
 
-  cplx_sample_t               decoded;
-  logic                       mixed_valid;
-  logic                       mixed_present;
-  cplx_sample_t               mixed;
-  logic         [PHASE_W-1:0] mixed_decim_phase;
+  cplx_sample_t                decoded;
+  logic                        mixed_valid;
+  logic                        mixed_present;
+  cplx_sample_t                mixed;
+  logic         [ PHASE_W-1:0] mixed_decim_phase;
 
-  logic                       level_valid;
-  logic                       level_present;
-  cplx_sample_t               level_sample;
-  logic         [PHASE_W-1:0] level_decim_phase;
+  logic                        level_valid;
+  logic                        level_present;
+  cplx_sample_t                level_sample;
+  logic         [ PHASE_W-1:0] level_decim_phase;
 
-  magnitude_t                 magnitude_i;
-  magnitude_t                 magnitude_q;
-  magnitude_t                 blank_limit;
-  logic                       blank_hit;
-  logic         [PHASE_W-1:0] sample_decim_phase;
+  magnitude_t                  magnitude_i;
+  magnitude_t                  magnitude_q;
+  magnitude_t                  blank_limit;
+  logic                        blank_hit;
+  logic         [ PHASE_W-1:0] sample_decim_phase;
+
+  logic                        slot_started;
+  logic                        blank_started;
+  logic                        blank_enable;
+  logic         [SAMPLE_W-1:0] blank_threshold;
 
   function automatic magnitude_t magnitude(input logic signed [SAMPLE_W-1:0] value);
     return value < 0 ? magnitude_t'(-value) : magnitude_t'(value);
@@ -189,11 +194,28 @@ module kg_frontend
       .high_count    (agc_high_count)
   );
 
+  // Take the blanking settings at each slot start, for the next sample
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_started    <= 1'b0;
+      blank_started   <= 1'b0;
+      blank_enable    <= 1'b0;
+      blank_threshold <= '0;
+    end else begin
+      slot_started <= sample_valid;
+      if (slot_started) blank_started <= 1'b1;
+      if (slot_started || !blank_started) begin
+        blank_enable    <= cfg.blank_enable;
+        blank_threshold <= cfg.blank_threshold;
+      end
+    end
+  end
+
   // Blank strong pulses
   assign magnitude_i = magnitude(level_sample.i);
   assign magnitude_q = magnitude(level_sample.q);
-  assign blank_limit = magnitude_t'(cfg.blank_threshold);
-  assign blank_hit   = cfg.blank_enable && level_present && (magnitude_i > blank_limit || magnitude_q > blank_limit);
+  assign blank_limit = magnitude_t'(blank_threshold);
+  assign blank_hit   = blank_enable && level_present && (magnitude_i > blank_limit || magnitude_q > blank_limit);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
