@@ -2,8 +2,9 @@ Loop engine
 ===========
 
 The loop engine (``kg_loop_engine``) closes the carrier and code loops of every
-tracking channel. It takes the lanes' dump events and the channel manager's
-loop commands through one ordered input, reads each dump's taps and the
+tracking channel. It takes the lanes' dump events, the channel manager's
+loop commands and the secondary-code synchronizer's results through one
+ordered input, reads each dump's taps and the
 channel's loop state, and for every dump it sends exactly one NCO update to the
 lane and one tracking record to the DMA. One shared pipeline serves all
 channels. It accepts one item per 16-cycle beat, runs the discriminators on a
@@ -22,9 +23,14 @@ side-peak recovery steps it by half a subcarrier period when it strays more
 than a quarter period from the code. A channel starts in pull-in with 1 ms
 sub-dumps and switches to 10 ms dumps once all three lock detectors agree.
 
-Secondary-code synchronization, the secondary-code wipe and coherent
-integration beyond 10 ms are not built. The engine never changes the secondary
-index and never sets ``sec_sync`` (see `Items not built`_).
+Once a channel is locked on 10 ms dumps, the engine collects one pilot prompt
+sign per code period and sends the sign vector to the synchronizer
+(``kg_sec_sync``). A found result sets the secondary index and the pilot
+polarity through the next update. From then on the PLL is four-quadrant, the
+secondary code is wiped from the pilot prompt, and the pilot can be integrated
+coherently over 20 to 100 ms. A channel whose settings ask for streaming mode
+gets no closed loop. Every dump of it gives a dump record with all taps, and
+its updates carry the carrier and code rates that the host writes.
 
 Ports
 -----
@@ -51,7 +57,7 @@ Ports
      - Tap read of one dump slot
    * - ``loop_cmds``
      - ``kg_stream_if.sink``, ``loop_cmd_t``
-     - INIT, SETTINGS and STOP from the channel manager
+     - INIT, SETTINGS, STOP and RATES from the channel manager
    * - ``loop_update``
      - ``kg_update_if.source``, ``loop_update_t``
      - One NCO and status update per live dump
@@ -61,9 +67,16 @@ Ports
    * - ``loss_events``
      - ``kg_stream_if.source``, ``loss_event_t``
      - One event per channel that loses lock
+   * - ``sync_reqs``
+     - ``kg_stream_if.source``, ``sync_req_t``
+     - Sign vectors to the synchronizer
+   * - ``sync_results``
+     - ``kg_stream_if.sink``, ``sync_result_t``
+     - Results from the synchronizer, in any channel order
    * - ``cfg``
      - ``loop_global_cfg_t``
-     - ``apply_delay`` D in samples
+     - ``apply_delay`` D in samples, ``sync_enable`` and ``sync_signs``. The
+       engine does not use ``sync_threshold`` and ``sync_margin``
    * - ``status``
      - ``loop_status_t``
      - Counters, see the status section below
@@ -71,6 +84,10 @@ Ports
      - output
      - One-cycle pulse the cycle after each accepted loss event (interrupt
        ``IRQ_LOSS_OF_LOCK``)
+   * - ``sync_event``
+     - output
+     - One-cycle pulse after each sync result that is taken for a live
+       channel, found or failed (interrupt ``IRQ_SEC_SYNC``)
 
 A channel number is ``{lane, slot}``, that is ``lane * 8 + slot``, and loop
 commands name a channel by that number.
@@ -80,8 +97,8 @@ Reset
 
 ``rst_n`` clears the beat counter, the generation table (every channel
 inactive), the output FIFOs and the status counters. While ``rst_n`` is low and
-in the first cycle after it rises, ``dump_events.ready``, ``loop_cmds.ready``
-and ``dump_rd.req`` are low. Every output ``valid`` is gated with ``rst_n``, so
+in the first cycle after it rises, ``dump_events.ready``, ``loop_cmds.ready``,
+``sync_results.ready`` and ``dump_rd.req`` are low. Every output ``valid`` is gated with ``rst_n``, so
 no port is active in reset, even before the first clock edge. The loop-state
 memory is not cleared, because a channel's row is only read after an INIT has
 written it. An item accepted before a reset is lost with the reset.
@@ -91,9 +108,9 @@ Input and beat timing
 
 The engine runs in beats of 16 cycles. It accepts at most one item at the
 first cycle of a beat and holds every ``ready`` low in the other 15 cycles. When
-both inputs are valid at a beat start, the loop command is taken and the dump
-waits, so the acceptance order is the processing order. Dump events are taken
-in the order they arrive.
+several inputs are valid at a beat start, a loop command goes first, then a
+sync result, then a dump, so the acceptance order is the processing order. Dump
+events are taken in the order they arrive.
 
 One cycle after accepting a dump (offset 1) the engine raises ``dump_rd.req``
 for one cycle with the dump's lane and slot. It takes the taps in the cycle
@@ -118,7 +135,11 @@ acceptance cycle.
    * - 17 to 21
      - CORDIC operations issued (PLL prompt, subcarrier early, subcarrier
        late, early, late)
-   * - 37 to 41
+   * - 17, 18
+     - Coherent sum of the channel read and the wiped prompt added
+   * - 22
+     - CORDIC operation on the coherent sum
+   * - 37 to 42
      - CORDIC results
    * - 41, 43
      - Divider operations issued (subcarrier, then code)
@@ -127,14 +148,15 @@ acceptance cycle.
    * - 59, 61
      - Divider results (subcarrier, then code)
    * - 63
-     - Loop-state row written, generation table written, update, record and
-       loss event pushed to their output FIFOs
+     - Loop-state row and coherent sum written, generation table written,
+       update, record, loss event and sync request pushed to their output
+       FIFOs
    * - 64
      - Outputs valid at the ports
 
-The outputs leave through first-word fall-through FIFOs of depth 4. At the
-start of a beat the engine holds, accepting nothing and advancing nothing, for
-as long as any of the three output FIFOs is full. Nothing is ever dropped.
+The outputs leave through first-word fall-through FIFOs of depth 4 (depth 2
+for sync requests). At the start of a beat the engine holds, accepting nothing
+and advancing nothing, for as long as any of the four output FIFOs is full. Nothing is ever dropped.
 
 Throughput and budget
 ---------------------
@@ -146,7 +168,7 @@ samples (40,920 in survey, 16,368 in lite), because the mode switch assumes no
 sub-dump falls between a dump and its update.
 
 The worst window is all 48 channels dumping on one sample with C loop commands
-queued ahead of them. The last dump is accepted at most 15 + 16 x (47 + C)
+and sync results queued ahead of them. The last dump is accepted at most 15 + 16 x (47 + C)
 cycles after the events are offered, and its update is valid 64 cycles later
 (the specified bound is 384). With the lane's transport of at most one slot
 (8 cycles in survey, 20 in lite) the window fits 1,920 cycles for C up to 46
@@ -161,7 +183,7 @@ in both builds, even at the latency bound:
      - 15
    * - 47 further dumps at 16 cycles
      - 752
-   * - 46 loop commands at 16 cycles
+   * - 46 loop commands and sync results at 16 cycles
      - 736
    * - Latency bound (nominal 64)
      - 384
@@ -172,16 +194,18 @@ in both builds, even at the latency bound:
 
 With the nominal latency, C can reach 65.
 
-The channel manager sends at most one INIT and one STOP per channel event, so
-the queue never holds that many commands in practice.
+The channel manager sends at most one INIT and one STOP per channel event, and
+a channel has at most one sync request out, so the queue never holds that many
+items in practice.
 
 Loop state
 ----------
 
-Each channel has one row of 561 bits in a one-port RAM (``kg_ram_1p``, 48
-rows), holding its ``loop_cfg_t``, filter accumulators,
-detectors and mode. A separate flop table holds each channel's generation and
-an active bit. The row is read at offset 49 and written back at offset 63 of
+Each channel has one row of 1,007 bits in a one-port RAM (``kg_ram_1p``, 48
+rows, four 64 x 256 macros), holding its ``loop_cfg_t``, filter accumulators,
+detectors, mode, secondary code parameters, sync state with its sign vector,
+coherent count, the rate in force, the last epoch sample and the host rates. A
+separate flop table holds each channel's generation and an active bit. The row is read at offset 49 and written back at offset 63 of
 the same item, and the next item's read comes at offset 65 at the earliest, so
 there is no read-after-write hazard, even for back-to-back items of one
 channel.
@@ -202,12 +226,22 @@ Items are handled as follows.
        every other detector average, count and flag, C/N0 filter and ``prev``,
        side-peak
        count, soft-symbol sum and pull-in count zero, and ``loop_cfg_t`` from
-       the command. ``start_sample`` and
-       ``antenna`` are not used. No update, no record
+       the command. It also stores ``sec_code``, clears the sync state and the
+       coherent count, sets the rate in force and the host rates to the
+       command's rates and the last epoch sample to ``start_sample``.
+       ``antenna`` is not used. No update, no record
    * - SETTINGS
      - If ``gen`` equals the channel's generation and the channel is active,
-       replaces the row's ``loop_cfg_t`` and keeps everything else. Otherwise
-       it is ignored. No update, no record
+       replaces the row's ``loop_cfg_t`` and keeps everything else. A change
+       of ``coherent_epochs`` restarts the coherent interval. Otherwise it is
+       ignored. No update, no record
+   * - RATES
+     - If ``gen`` is live, stores ``carr_rate``, ``code_rate`` and
+       ``start_sample`` as the channel's next host rates, replacing any that
+       are still waiting. No update, no record
+   * - Sync result
+     - Taken as described in `Secondary-code synchronization`_. No update, no
+       record
    * - STOP
      - Writes ``gen`` into the generation table and clears active. The row is
        left as it is. No update, no record
@@ -227,7 +261,7 @@ one channel leave in acceptance order.
 
 A dump or command whose channel number is at or above the build's channel count
 (48 in survey, 16 in lite) touches no state. Such a dump gets a discarded
-record.
+record, and such a sync result counts as stale.
 
 Discriminators
 --------------
@@ -278,8 +312,10 @@ Angles are reduced to a half cycle by
      - 2^-15, range ±1
 
 The polarity bit negates the PLL input, which turns theta by half a cycle. The
-Costas fold removes exactly that, so e\ :sub:`p` does not depend on polarity in
-this build.
+Costas fold removes exactly that, so e\ :sub:`p` does not depend on polarity.
+The record's ``pll_disc`` is always e\ :sub:`p`, and the FLL and the lock
+detectors always use it. Once the channel is synchronized, the carrier filter
+takes the four-quadrant error e\ :sub:`c` instead (see `Coherent integration`_).
 
 For a verifier, e\ :sub:`p` is within ±4 LSB of the rounded floating-point
 value when ``|P| >= 1024``, and e\ :sub:`d` and e\ :sub:`s` are within
@@ -289,33 +325,41 @@ fraction bits, which the CORDIC keeps, while the C/N0 estimator takes the
 integer magnitude.
 
 Everything after the discriminators (``fll_disc``, rates, subcarrier offset,
-detectors, mode, polarity and flags) is an exact integer function of the
-record's ``pll_disc``, ``dll_disc``, ``sll_disc``, ``cn0`` and ``pilot_i``, the
-dump event and the channel's earlier records, so a model can check it bit for
-bit from the records.
+detectors, mode, polarity, sync requests and flags) is an exact integer
+function of the record's ``pll_disc``, ``dll_disc``, ``sll_disc``,
+``coherent_disc``, ``cn0`` and ``pilot_i``, the dump event, the sync results,
+the loop commands and the channel's earlier records, so a model can check it
+bit for bit from the records. A streamed dump record carries no
+discriminators, so this holds only for closed-loop tracking.
 
 Carrier loop
 ------------
 
-Let M\ :sub:`2` = 1 and M\ :sub:`3` = 1 while the state's ``sub_dump`` is 1
-(1 ms dumps) and M\ :sub:`2` = 10 and M\ :sub:`3` = 100 otherwise (10 ms
-dumps). The FLL terms are used only in ``TRACK_PULL_IN``. All products are of a
-signed 16-bit discriminator and an unsigned 16-bit coefficient from
-``loop_cfg_t``, and the accumulators are 56-bit signed values that wrap.
+Let M\ :sub:`2` = 1 while the state's ``sub_dump`` is 1 (1 ms dumps) and
+M\ :sub:`2` = 10 N otherwise, where N is the coherent epoch count (1 before
+synchronization, see `Coherent integration`_). M\ :sub:`3` is
+M\ :sub:`2`\ :sup:`2`. The FLL terms are used only in ``TRACK_PULL_IN``. All
+products are of a signed 16-bit error and an unsigned 16-bit coefficient from
+``loop_cfg_t``, and the accumulators are 56-bit signed values that wrap. The
+error e is e\ :sub:`p` before synchronization and e\ :sub:`c` after it.
 
 .. code-block:: text
 
-   P1 = e_p * pll_k1                                     LSB 2^-16 rate
-   P2 = e_p * pll_k2 * M2 + FLL * e_f * fll_k1 * 2^8     LSB 2^-24 rate
-   P3 = e_p * pll_k3 * M3 + FLL * e_f * fll_k2 * 2^8     LSB 2^-31 rate
+   P1 = e * pll_k1                                       LSB 2^-16 rate
+   P2 = e * pll_k2 * M2 + FLL * e_f * fll_k1 * 2^8       LSB 2^-24 rate
+   P3 = e * pll_k3 * M3 + FLL * e_f * fll_k2 * 2^8       LSB 2^-31 rate
 
    acc_accel' = acc_accel + P3
    acc_freq'  = acc_freq + P2 + (acc_accel' >>> 7)
-   carr_rate  = ((acc_freq' >>> 24) + (P1 >>> 16)) mod 2^32
+   carr_rate  = ((acc_freq' + P1 * 2^8 + 2^23) >>> 24) mod 2^32
 
 Here ``>>>`` is an arithmetic shift (floor) and "rate" is one LSB of
 ``carr_rate`` (2^-32 cycle per sample). ``acc_freq`` is the carrier rate with
-24 fraction bits.
+24 fraction bits. The proportional term joins it before a single rounding,
+because truncating the two parts separately leaves a dead band of up to two
+rate LSB, which a 0.5 Hz loop at 100 ms cannot tolerate. On a dump that does not close a coherent interval, and on
+every dump in streaming mode, the filter holds: the accumulators keep their
+values and ``carr_rate`` repeats the rate in force.
 
 The coefficients are normalized to T = 1 ms. With the sample rate fs,
 K\ :sub:`r` = 2^32 / fs rate LSB per hertz, a PLL noise bandwidth B\ :sub:`n`,
@@ -344,10 +388,11 @@ K\ :sub:`r` = 2^32 / fs rate LSB per hertz, a PLL noise bandwidth B\ :sub:`n`,
      - ω\ :sub:`f`\ :sup:`2` T K\ :sub:`r` 2^7
      - 4,782
 
-The same B\ :sub:`n` holds in both modes, so B\ :sub:`n` T is ten times larger
-after the switch to 10 ms. Keep B\ :sub:`n` at or below 10 Hz, or narrow it with
-a SETTINGS command once the record shows ``TRACK_LOCKED``. Coefficients must
-fit 16 bits, which limits a lite PLL to about 15 Hz.
+The same B\ :sub:`n` holds in every mode, so B\ :sub:`n` T grows with the
+update interval. Keep B\ :sub:`n` T at or below about 0.1, and narrow the loop
+with a SETTINGS command before you ask for coherent integration (for example
+4 Hz at 20 ms and 0.5 Hz at 100 ms). Coefficients must fit 16 bits, which
+limits a lite PLL to about 15 Hz.
 
 Code loop
 ---------
@@ -359,11 +404,19 @@ Code loop
 
 ``aid`` is the carrier aiding (B1C carrier and chip rate differ by exactly
 1,540), using the new ``carr_rate`` of the same dump. ``code_base`` is set at
-INIT and never changes, so the DLL is first order around the aided rate. For a
-DLL noise bandwidth B\ :sub:`d` and a discriminator slope K\ :sub:`d` (e\
-:sub:`d` / 2^15 per chip of error), ``dll_k1`` = 32 B\ :sub:`d` K\ :sub:`r` /
-K\ :sub:`d`. For example BOC(1,1) with an early-late spacing of d chips has
-K\ :sub:`d` near 3 / (1 - 1.5 d).
+INIT and never changes in closed-loop tracking, so the DLL is first order
+around the aided rate. For a DLL noise bandwidth B\ :sub:`d` and a
+discriminator slope K\ :sub:`d` (e\ :sub:`d` / 2^15 per chip of error),
+``dll_k1`` = 32 B\ :sub:`d` K\ :sub:`r` / K\ :sub:`d`.
+
+Use K\ :sub:`d` = 1 / (1 - Δ), where Δ = ``code_spacing`` / 256 chip is the
+shift of the early and late chips (1.143 for the default spacing of 32). The
+lanes move only the chip edges of the early and late taps and keep the prompt's
+subcarrier, so once the SLL has aligned the subcarrier the two taps behave like
+a BPSK early-late pair. The slope of a full BOC(1,1) replica, 3 / (1 - 3Δ),
+is about four times larger and would set the DLL to a quarter of the wanted
+bandwidth. While the subcarrier is still far from aligned, the slope is smaller
+than K\ :sub:`d`.
 
 Subcarrier loop
 ---------------
@@ -506,9 +559,112 @@ The switch happens only on a dump whose interval closed at the code epoch, and
 its update applies D samples later, well before the next millisecond boundary,
 so the next interval is exactly 10 ms. A lost channel keeps running its loops
 in the mode it had (FLL terms off), keeps updating its detectors and keeps
-sending one update per dump. The loss event carries the channel and the dump's
-generation. ``loss_count`` counts loss events and ``loss_event_pulse`` is high
-for one cycle, the cycle after each is accepted on ``loss_events``.
+sending one update per dump. ``loss_count`` counts loss events and
+``loss_event_pulse`` is high for one cycle, the cycle after each is accepted on
+``loss_events``. Loss of lock also clears the channel's sync state, so a lost
+channel is back on the Costas error with ``sec_sync`` clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loss event field
+     - Value
+   * - ``channel``, ``gen``, ``antenna``
+     - From the dump that declared the loss
+   * - ``epoch_sample``
+     - The dump's ``sample`` if it closed at a code epoch, else the ``sample``
+       of the channel's last dump that did (its INIT's ``start_sample`` before
+       the first one). This is the sample at which the last code period began
+   * - ``carr_rate``, ``code_rate``
+     - The rates of that dump's update
+
+Secondary-code synchronization
+------------------------------
+
+Each channel's sync state is one of collecting, waiting, found and done. INIT
+puts it in collecting with no signs.
+
+A live dump adds a sign when the state is collecting, the channel was in
+``TRACK_LOCKED`` on 10 ms dumps before the dump, the dump closed at a code
+epoch, ``cfg.sync_enable`` is set and the dump's new PLL lock flag is set. The
+sign is 1 when the PLL prompt's I value is zero or positive, so sign i of a
+vector is the raw prompt sign of the epoch at secondary index ``start_idx`` + i
+(mod 1,800). A sign whose dump's ``sec_idx`` does not continue the vector
+starts a new one at that dump. A dump that adds no sign while the state is
+collecting clears the vector. When the vector holds N signs, with N =
+``cfg.sync_signs`` (0 and values above 128 mean 128), the dump pushes a request
+(``channel``, ``gen``, ``sec_code`` from the INIT, ``count`` N, ``start_idx``,
+``signs``) and the state becomes waiting. Each channel has at most one request
+out.
+
+A sync result is matched to the channel by its ``channel`` field and taken as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Result
+     - Action
+   * - ``gen`` live and state waiting, ``found`` set
+     - State found, ``offset`` and ``polarity`` stored, ``sync_found_count``,
+       ``sync_event``
+   * - ``gen`` live and state waiting, ``found`` clear
+     - State collecting with no signs, so the channel retries with a new
+       vector, ``sync_failed_count``, ``sync_event``
+   * - Any other result (stale generation, stopped channel, state not
+       waiting, channel out of range)
+     - Dropped, ``sync_stale_count``
+
+The next live dump of a channel in the found state applies the result. Its
+update carries ``sec_adjust`` = ``offset``, so the lane adds the offset to its
+secondary index at the update's apply sample, and the polarity bit becomes the
+result's ``polarity``. The state becomes done, and that update and record
+carry ``sec_sync`` set. Because the dump's own labels are still the old ones,
+four-quadrant tracking starts with the dump after it.
+
+Loss of lock clears the sync state to collecting with no signs. A side-peak
+step does the same to a channel that is not yet done, because it inverts the
+prompt signs, and a result still out for it is then dropped as stale. STOP and
+a restart clear the sync state through the generation and the next INIT.
+
+Coherent integration
+--------------------
+
+Once the sync state is done, the engine wipes the secondary chip from the PLL
+prompt (negates it when the dump's ``sec_chip`` is 1) and sums the wiped
+prompts of N consecutive 10 ms dumps, where N is ``coherent_epochs`` (0 reads
+as 1 and values above 10 as 10) of the committed settings. The sums are kept
+per channel in a 48 x 72-bit flop array, read in the dump's issue beat and
+written back with the row. Because of that, two dumps of one channel must be
+at least three items apart, which always holds while the budget above is met,
+and the checker asserts it.
+
+The four-quadrant error of a dump that closes an interval is
+
+.. code-block:: text
+
+   e_c = angle(S) + polarity * 2^15        (mod 2^16, LSB 2^-16 cycle)
+
+where S is the interval's sum shifted right by 4 before the CORDIC. For the
+first dump of an interval the engine takes angle(wiped prompt) from the
+dump's own prompt angle instead of the sum. The carrier filter runs on the
+closing dump with e\ :sub:`c` and M\ :sub:`2` = 10 N, and holds on the other
+dumps of the interval, whose updates repeat the rate in force. The record's
+``coherent_disc`` is e\ :sub:`c` on a closing dump and 0 on every other dump.
+Intervals count dumps, not secondary indices, so a sum runs across the wrap of
+the secondary code from chip 1799 to 0 like any other. A side-peak step, loss
+of lock and a change of ``coherent_epochs`` restart the interval. A change of
+``coherent_epochs`` by SETTINGS, and the application of a sync result while
+``coherent_epochs`` asks for more than 10 ms, also clear ``acc_accel``,
+because the acceleration is held per update and would be wrong by the ratio
+of the intervals. ``acc_freq`` is kept. A loop narrowed in one step carries
+the wide loop's frequency error into a slow transient, so narrow in steps (for
+example 10 ms at 10 Hz, then 20 ms at 4 Hz, then 100 ms at 0.5 Hz) and let
+each settle.
+
+The DLL, SLL, C/N0 estimator and lock detectors keep working on every 10 ms
+dump, and soft symbols stay 10 ms long.
 
 Polarity
 --------
@@ -522,6 +678,8 @@ It changes in two places:
   is 1 (secondary chip 0 counts as +1 and chip 1 as -1).
 * On every side-peak step it toggles. When both happen on one dump, the step
   toggles the value set at the switch.
+* On the dump that applies a sync result, it is set to the result's
+  ``polarity``.
 
 The first rule resolves the half cycle only if the lane's secondary index is
 right, as after a start with a known secondary phase. Without that, the bit
@@ -544,7 +702,8 @@ symbol, and ``soft_symbol`` is 0 in every other record.
 Update
 ------
 
-Every live dump gives one update, and no other item does.
+Every live dump gives one update, and no other item does. This also holds in
+streaming mode.
 
 .. list-table::
    :header-rows: 1
@@ -554,13 +713,14 @@ Every live dump gives one update, and no other item does.
    * - ``lane``, ``slot``, ``gen``
      - From the dump event
    * - ``apply_sample``
-     - ``dump.sample + cfg.apply_delay`` (48-bit wrap)
+     - ``dump.sample + cfg.apply_delay`` (48-bit wrap), or the host's sample
+       in streaming mode (see `Streaming mode`_)
    * - ``carr_rate``, ``code_rate``
-     - New rates from the loops
+     - New rates from the loops, or the host rates in streaming mode
    * - ``subc_ofs``
      - New subcarrier offset
    * - ``sec_adjust``
-     - 0
+     - The sync offset on the dump that applies a sync result, else 0
    * - ``sub_dump``
      - 1 in pull-in, 0 from the switching dump on
    * - ``status.cn0``
@@ -568,12 +728,14 @@ Every live dump gives one update, and no other item does.
    * - ``status.state``
      - New state
    * - ``status`` flags
-     - New PLL, FLL and code lock flags, ``sec_sync`` 0, polarity bit
+     - New PLL, FLL and code lock flags, ``sec_sync`` (set once the sync
+       state is done), polarity bit
 
 Tracking record
 ---------------
 
-Every dump gives one record (``track_record_t`` packed into ``entry_t``).
+Every dump gives one record (``track_record_t`` packed into ``entry_t``),
+except a live dump in streaming mode, which gives a dump record instead.
 
 .. list-table::
    :header-rows: 1
@@ -596,7 +758,7 @@ Every dump gives one record (``track_record_t`` packed into ``entry_t``).
      - 0
    * - ``flags``
      - ``FLAG_POLARITY``, ``FLAG_PLL_LOCK``, ``FLAG_FLL_LOCK``,
-       ``FLAG_CODE_LOCK`` as in the update, ``FLAG_SEC_SYNC`` 0,
+       ``FLAG_CODE_LOCK`` and ``FLAG_SEC_SYNC`` as in the update,
        ``FLAG_EPOCH`` = ``epoch``, ``FLAG_SYMBOL`` as above
      - ``FLAG_DISCARDED`` and ``FLAG_EPOCH`` = ``epoch`` only
    * - ``track_state``
@@ -611,12 +773,83 @@ Every dump gives one record (``track_record_t`` packed into ``entry_t``).
    * - ``soft_symbol``
      - As above
      - 0
-   * - ``pll_disc``, ``fll_disc``, ``dll_disc``, ``sll_disc``
+   * - ``pll_disc``, ``fll_disc``, ``dll_disc``, ``sll_disc``,
+       ``coherent_disc``
      - As above
      - 0
    * - ``cn0``, ``carr_rate``, ``code_rate``, ``subc_ofs``
      - As in the update
      - 0
+
+Streaming mode
+--------------
+
+A channel whose committed ``loop_cfg_t`` has ``stream_mode`` set is tracked by
+host software. The engine still runs the discriminators, C/N0 estimator, lock
+detectors, mode, loss of lock and secondary sync on every dump, but it closes
+no loop. The carrier filter holds, the SLL and side-peak recovery are off, so
+``subc_ofs`` stays where it was, and every update carries the host rates in
+force.
+
+The host writes rates with a RATES item, with the apply sample h in
+``start_sample``. A later RATES item replaces one that is still waiting. For a
+dump with base apply sample b = ``sample`` + D, waiting rates are due when
+h − b < W, with W = one millisecond of samples less 64 (40,856 in survey and
+16,304 in lite), because the lane's pending register must be free again before
+the next dump's update arrives. Due rates become the rates in force and go out
+with that dump's update, whose ``apply_sample`` is h when h > b and b
+otherwise, so rates written late apply at the first possible sample. Rates that
+are not yet due wait for a later dump. The rates in force start as the INIT's
+rates and follow the loop's own rates while the channel is in closed-loop
+tracking, so switching to streaming mode keeps the channel where it was. While
+streaming, the engine sets ``acc_freq`` to the rate in force and ``code_base``
+to the code rate in force less its aiding, so clearing ``stream_mode`` resumes
+closed-loop tracking from the host's rates.
+
+Every live dump of a streaming channel gives one dump record
+(``dump_record_t``, entry type ``ENTRY_TYPE_DUMP``) on ``track_records``. A
+stale dump still gives a discarded tracking record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Field
+     - Bits
+     - Value
+   * - ``entry_type``, ``channel``, ``gen``
+     - 8 each
+     - ``ENTRY_TYPE_DUMP``, ``{lane, slot}``, the dump's generation
+   * - ``flags``
+     - 8
+     - ``FLAG_POLARITY``, the lock flags and ``FLAG_SEC_SYNC`` as in the
+       update, ``FLAG_EPOCH`` = ``epoch``
+   * - ``seq_num``
+     - 32
+     - 0, stamped by the DMA
+   * - ``sample_hi``, ``sample_lo``
+     - 16, 32
+     - The dump sample
+   * - ``ms_idx``, ``sec_chip``, ``sec_idx``
+     - 4, 1, 11
+     - The dump event's labels
+   * - ``taps[k].i``, ``taps[k].q``
+     - 27 each
+     - Tap k of the dump (``TAP_DATA_P`` = 0 to ``TAP_QMBOC_P`` = 6) shifted
+       right by ``tap_shift`` (arithmetic). Tap 6 is 0 in lite
+   * - ``tap_shift``
+     - 3
+     - The smallest shift (0 to 5) that fits every tap of the dump into 27
+       bits
+   * - ``antenna``
+     - 1
+     - The dump's antenna
+
+The tap fields are narrowed to 27 bits because seven complex 32-bit taps and
+the header do not fit 512 bits. The lane specification bounds a 10 ms QMBOC
+tap to 31 bits, so a plain 27-bit field could overflow. The per-record shift
+keeps every value exact up to 2^26 in magnitude and drops at most the shift's
+low bits above that, so no tap ever wraps.
 
 Status
 ------
@@ -627,7 +860,7 @@ Status
    * - Field
      - Meaning
    * - ``item_count``
-     - Items accepted (dumps and loop commands), wrapping
+     - Items accepted (dumps, loop commands and sync results), wrapping
    * - ``max_latency``
      - Largest number of cycles from a dump's acceptance cycle to the cycle its
        update is accepted on ``loop_update``, saturating at 65,535
@@ -635,19 +868,14 @@ Status
      - Loss events accepted, wrapping
    * - ``discard_count``
      - Stale dumps, wrapping
+   * - ``sync_found_count``, ``sync_failed_count``, ``sync_stale_count``
+     - Sync results taken as found, failed and stale (see
+       `Secondary-code synchronization`_), wrapping
+   * - ``sync_last``
+     - The last sync result accepted on ``sync_results``, stale or not
 
-Items not built
----------------
-
-The following parts of the loop engine are not built in this release:
-
-* Secondary-code synchronization, the four-quadrant PLL, the secondary-code
-  wipe and coherent sums of 20 to 100 ms. ``coherent_epochs`` is not used,
-  ``sec_adjust`` is 0 and ``sec_sync`` stays clear.
-* Polarity from secondary synchronization. Until then the bit is right only
-  when the lane's secondary index is right at lock.
-* ``reacquire`` is not used by the engine, because the channel manager decides
-  what a loss event leads to.
+``reacquire`` is not used by the engine, because the channel manager decides
+what a loss event leads to.
 
 Assertions
 ----------
@@ -655,12 +883,18 @@ Assertions
 The bound checker (``kg_loop_engine_chk``) asserts the following:
 
 * ``valid`` and payload of every output hold until ``ready``.
-* Inputs are accepted only at beat starts, at most one per beat.
+* Inputs are accepted only at beat starts, at most one per beat and one input
+  at a time.
+* Two dumps of one channel are accepted at least three beats apart.
+* A sync request holds until ``ready``, and its count is 1 to 128 and its
+  start index below 1,800.
 * ``dump_rd.rvalid`` comes ``DUMP_RD_LATENCY`` cycles after ``req``.
 * Each accepted dump gives exactly one record and, if live, one update, in
   acceptance order. The checker keeps its own generation table from the
   accepted INIT and STOP commands to decide which dumps are live, and checks
-  ``FLAG_DISCARDED``, ``gen``, ``sample`` and ``apply_sample``.
+  ``FLAG_DISCARDED``, ``gen``, ``sample``, the entry type and
+  ``apply_sample``, which is the dump sample plus D or up to one millisecond
+  of samples later.
 * Every dump's record and update leave within 384 cycles of its acceptance,
   unless an output was held by ``ready`` since the queue was last empty.
 * Every update's ``apply_sample`` is later than the current ``sample_n`` when

@@ -18,7 +18,7 @@ BUILDS = {
 CN0_DBHZ = 45.0
 PLL_BN = 10.0
 FLL_BN = 10.0
-DLL_BN = 2.0
+DLL_BN = 0.5
 SLL_BN = 2.0
 SUBC_SPACING = 16
 CODE_SPACING = 32
@@ -29,13 +29,16 @@ TRIALS = 400
 SETTLE_DUMPS = 150
 AID_FACTOR = 2788940
 
+# Coherent pilot integration once synchronized: name, period and PLL bandwidth
+COHERENT_MODES = (("coh20", 0.020, 4.0), ("coh100", 0.100, 0.5))
 
-def coefficients(sample_rate, half_spacing):
+
+def coefficients(sample_rate, half_spacing, pll_bn=PLL_BN):
     """Integer loop coefficients, mapped from bandwidths as the engine specifies."""
     rate_per_hz = 2.0 ** 32 / sample_rate
-    omega = PLL_BN / 0.7845
+    omega = pll_bn / 0.7845
     omega_fll = FLL_BN / 0.53
-    slope = 3.0 / (1.0 - 3.0 * half_spacing)
+    slope = 1.0 / (1.0 - half_spacing)
     return {
         "pll_k1": int(2.4 * omega * rate_per_hz),
         "pll_k2": int(1.1 * omega ** 2 * BASE_PERIOD * rate_per_hz * 256.0),
@@ -195,6 +198,15 @@ def main():
         out.write(f"pll_sigma_theory_rad {theory:.8f}\n")
         out.write(f"pll_sigma_float_rad {pll_float:.8f}\n")
         out.write(f"dll_sigma_model_chip {dll_float:.8f}\n")
+        for name, period, bandwidth in COHERENT_MODES:
+            mode = coefficients(sample_rate, CODE_SPACING / 256.0, bandwidth)
+            mode_bn = mode["pll_k1"] / (2.4 * rate_per_hz) * 0.7845
+            mode_theory = pll_theory(mode_bn, cn0_eff, period)
+            print(f"loop_bounds {args.build}: {name} Bn {mode_bn:.3f} Hz, PLL theory {mode_theory:.5f} rad")
+            for key in ("pll_k1", "pll_k2", "pll_k3"):
+                out.write(f"{name}_{key} {mode[key]}\n")
+            out.write(f"{name}_bn_hz {mode_bn:.6f}\n")
+            out.write(f"{name}_sigma_theory_rad {mode_theory:.8f}\n")
     print(f"loop_bounds {args.build}: wrote {args.out}")
     return 0
 

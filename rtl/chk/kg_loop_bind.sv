@@ -29,6 +29,12 @@ bind kg_loop_engine kg_loop_engine_chk #(
     .loss_valid         (loss_events.valid),
     .loss_ready         (loss_events.ready),
     .loss_data          (loss_events.data),
+    .result_valid       (sync_results.valid),
+    .result_ready       (sync_results.ready),
+    .request_valid      (sync_reqs.valid),
+    .request_ready      (sync_reqs.ready),
+    .request_data       (sync_reqs.data),
+    .beat_start         (beat_start),
     .apply_delay        (cfg.apply_delay),
     .phase              (phase),
     .divide_out_valid   (divide_out_valid)

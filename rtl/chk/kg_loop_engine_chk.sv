@@ -35,6 +35,12 @@ module kg_loop_engine_chk
     input logic                loss_valid,
     input logic                loss_ready,
     input loss_event_t         loss_data,
+    input logic                result_valid,
+    input logic                result_ready,
+    input logic                request_valid,
+    input logic                request_ready,
+    input sync_req_t           request_data,
+    input logic                beat_start,
     input logic         [15:0] apply_delay,
     input logic         [ 3:0] phase,
     input logic                divide_out_valid
@@ -56,6 +62,9 @@ module kg_loop_engine_chk
 
   logic dump_take;
   logic cmd_take;
+  logic result_take;
+  channel_t recent_dump[2];
+  logic [1:0] recent_valid;
   logic any_take;
   logic update_fire;
   logic record_fire;
@@ -82,7 +91,8 @@ module kg_loop_engine_chk
 
   assign dump_take = dump_valid && dump_ready;
   assign cmd_take = cmd_valid && cmd_ready;
-  assign any_take = dump_take || cmd_take;
+  assign result_take = result_valid && result_ready;
+  assign any_take = dump_take || cmd_take || result_take;
   assign update_fire = update_valid && update_ready;
   assign record_fire = record_valid && record_ready;
   assign dump_channel = {dump_data.lane, dump_data.slot};
@@ -125,22 +135,10 @@ module kg_loop_engine_chk
       cycle <= cycle + 1'b1;
       if (slot_start) time_running <= 1'b1;
       if (dump_take) begin
-        record_queue[record_tail[INDEX_W-1:0]] <= '{
-            dump_channel,
-            dump_data.gen,
-            dump_data.sample,
-            dump_live,
-            cycle
-        };
+        record_queue[record_tail[INDEX_W-1:0]] <= '{dump_channel, dump_data.gen, dump_data.sample, dump_live, cycle};
         record_tail <= record_tail + 1'b1;
         if (dump_live) begin
-          update_queue[update_tail[INDEX_W-1:0]] <= '{
-              dump_channel,
-              dump_data.gen,
-              dump_data.sample,
-              1'b1,
-              cycle
-          };
+          update_queue[update_tail[INDEX_W-1:0]] <= '{dump_channel, dump_data.gen, dump_data.sample, 1'b1, cycle};
           update_tail <= update_tail + 1'b1;
         end
       end
@@ -161,7 +159,33 @@ module kg_loop_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n) any_take |-> phase == '0);
 
   a_take_one_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) !(dump_take && cmd_take));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({dump_take, cmd_take, result_take}));
+
+  // Dumps of one channel at least three beats apart, which the coherent sums rely on
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recent_valid <= '0;
+    end else if (beat_start) begin
+      recent_valid   <= {recent_valid[0], dump_take};
+      recent_dump[0] <= dump_channel;
+      recent_dump[1] <= recent_dump[0];
+    end
+  end
+
+  a_dump_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) dump_take |->
+      !(recent_valid[0] && recent_dump[0] == dump_channel) && !(recent_valid[1] && recent_dump[1] == dump_channel));
+
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && request_valid && !request_ready |=> request_valid &&
+      $stable(
+      request_data
+  ));
+
+  a_request_count :
+  assert property (@(posedge clk) disable iff (!rst_n) request_valid |->
+      request_data.count != '0 && request_data.count <= SYNC_COUNT_W'(SYNC_MAX_SIGNS) &&
+      request_data.start_idx < SEC_IDX_W'(SECONDARY_LEN));
 
   a_take_interval :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && any_take |=> !any_take [* (BEAT - 1)]);
@@ -171,9 +195,7 @@ module kg_loop_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n) rd_req |-> ##DUMP_RD_LATENCY rd_rvalid);
 
   a_read_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_rvalid |-> $past(
-      rd_req, DUMP_RD_LATENCY
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rvalid |-> $past(rd_req, DUMP_RD_LATENCY));
 
   // Divider results land in their fixed phases
   a_divide_phase :
@@ -208,13 +230,15 @@ module kg_loop_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n) record_valid && record_pending |->
       record.channel == 8'(record_expect.channel) && record.gen == record_expect.gen &&
       {record.sample_hi, record.sample_lo} == record_expect.sample &&
-      record.flags[FLAG_DISCARDED] == !record_expect.live && record.entry_type == ENTRY_TYPE_TRACK);
+      record.flags[FLAG_DISCARDED] == !record_expect.live &&
+      (record.entry_type == ENTRY_TYPE_TRACK || (record_expect.live && record.entry_type == ENTRY_TYPE_DUMP)));
 
-  // Updates only for live dumps, in order, D samples on
+  // Updates only for live dumps, in order, D samples on or later under host rates
   a_update_order :
   assert property (@(posedge clk) disable iff (!rst_n) update_valid && update_pending |->
       {update_lane, update_slot} == update_expect.channel && update_gen == update_expect.gen &&
-      update_apply_sample == update_expect.sample + SAMPLE_N_W'(apply_delay));
+      update_apply_sample - update_expect.sample >= SAMPLE_N_W'(apply_delay) &&
+      update_apply_sample - update_expect.sample < SAMPLE_N_W'(apply_delay) + SAMPLE_N_W'(SAMPLE_RATE_HZ / 1000));
 
   // Latency from acceptance
   a_record_latency :
@@ -235,7 +259,7 @@ module kg_loop_engine_chk
 
   // Outputs quiet after reset
   a_quiet_after_reset :
-  assert property (@(posedge clk) $past(!rst_n) |-> !update_valid && !record_valid && !loss_valid);
+  assert property (@(posedge clk) $past(!rst_n) |-> !update_valid && !record_valid && !loss_valid && !request_valid);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

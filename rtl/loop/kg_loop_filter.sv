@@ -3,31 +3,38 @@
 module kg_loop_filter
   import kg_pkg::*;
 #(
-    parameter  int ACC_W  = 56,
-    localparam int DISC_W = 16
+    parameter  int ACC_W    = 56,
+    localparam int DISC_W   = 16,
+    localparam int EPOCHS_W = 4
 ) (
-    input  logic                          clk,
+    input  logic                                clk,
     /* verilator lint_off UNUSEDSIGNAL */
     // Strobes are shared by every update module, and the filter needs only its own coefficients
-    input  logic        [           15:0] step,
-    input  loop_cfg_t                     cfg,
+    input  logic        [                 15:0] step,
+    input  loop_cfg_t                           cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic signed [     DISC_W-1:0] pll_disc,
-    input  logic signed [     DISC_W-1:0] fll_disc,
-    input  logic signed [     DISC_W-1:0] quotient,
-    input  logic                          fll_on,
-    input  logic                          long_dump,
-    input  logic signed [      ACC_W-1:0] acc_freq,
-    input  logic signed [      ACC_W-1:0] acc_accel,
-    input  logic        [CODE_RATE_W-1:0] code_base,
-    input  logic                          init,
-    input  logic signed [CARR_RATE_W-1:0] init_carr_rate,
-    input  logic        [CODE_RATE_W-1:0] init_code_rate,
-    output logic signed [      ACC_W-1:0] acc_freq_next,
-    output logic signed [      ACC_W-1:0] acc_accel_next,
-    output logic signed [CARR_RATE_W-1:0] carr_rate,
-    output logic        [CODE_RATE_W-1:0] code_rate,
-    output logic        [CODE_RATE_W-1:0] code_base_init
+    input  logic signed [           DISC_W-1:0] pll_error,
+    input  logic signed [           DISC_W-1:0] fll_disc,
+    input  logic signed [           DISC_W-1:0] quotient,
+    input  logic                                fll_on,
+    input  logic        [  COEF_W+EPOCHS_W-1:0] freq_coef,
+    input  logic        [COEF_W+2*EPOCHS_W-1:0] accel_coef,
+    input  logic                                long_dump,
+    input  logic                                hold,
+    input  logic signed [      CARR_RATE_W-1:0] held_rate,
+    input  logic                                stream,
+    input  logic        [      CODE_RATE_W-1:0] stream_code_rate,
+    input  logic signed [            ACC_W-1:0] acc_freq,
+    input  logic signed [            ACC_W-1:0] acc_accel,
+    input  logic        [      CODE_RATE_W-1:0] code_base,
+    input  logic                                init,
+    input  logic signed [      CARR_RATE_W-1:0] init_carr_rate,
+    input  logic        [      CODE_RATE_W-1:0] init_code_rate,
+    output logic signed [            ACC_W-1:0] acc_freq_next,
+    output logic signed [            ACC_W-1:0] acc_accel_next,
+    output logic signed [      CARR_RATE_W-1:0] carr_rate,
+    output logic        [      CODE_RATE_W-1:0] code_rate,
+    output logic        [      CODE_RATE_W-1:0] code_base_init
 );
 
   localparam int PROD_W = DISC_W + COEF_W + 1;
@@ -40,13 +47,14 @@ module kg_loop_filter
   localparam int AID_PART_W = 40;
   localparam int AID_SUM_W = 56;
   localparam int HALF_W = ACC_W / 2;
+  localparam logic signed [ACC_W-1:0] RATE_HALF_LSB = ACC_W'(1) <<< (FREQ_FRAC_W - 1);
 
   // round(2^32 / 1540), carrier to chip rate
   localparam logic signed [AID_GAIN_W-1:0] AID_GAIN = 23'sd2788940;
 
   logic signed [PROD_W-1:0] pll_prop;
-  logic signed [PROD_W-1:0] pll_freq;
-  logic signed [PROD_W-1:0] pll_accel;
+  logic signed [DISC_W+COEF_W+EPOCHS_W:0] pll_freq;
+  logic signed [DISC_W+COEF_W+2*EPOCHS_W:0] pll_accel;
   logic signed [PROD_W-1:0] fll_freq;
   logic signed [PROD_W-1:0] fll_accel;
   logic signed [ACC_W-1:0] pll_freq_scaled;
@@ -58,8 +66,6 @@ module kg_loop_filter
   logic signed [AID_PART_W-1:0] aid_low;
   logic signed [CODE_RATE_W-1:0] aid;
   logic signed [PROD_W-1:0] dll_product;
-  logic signed [ACC_W-1:0] pll_freq_wide;
-  logic signed [ACC_W-1:0] pll_accel_wide;
   logic signed [ACC_W-1:0] fll_freq_wide;
   logic signed [ACC_W-1:0] fll_accel_wide;
   logic signed [AID_SUM_W-1:0] aid_sum;
@@ -68,25 +74,32 @@ module kg_loop_filter
   logic [HALF_W:0] freq_total_low;
   logic signed [ACC_W-1:0] accel_into_freq;
   logic signed [CARR_RATE_W-1:0] aid_rate;
+  logic signed [ACC_W-1:0] prop_term;
+  logic signed [ACC_W-1:0] pll_freq_wide;
+  logic signed [ACC_W-1:0] pll_accel_wide;
 
-  assign pll_freq_wide   = ACC_W'(pll_freq);
-  assign pll_accel_wide  = ACC_W'(pll_accel);
-  assign fll_freq_wide   = ACC_W'(fll_freq);
-  assign fll_accel_wide  = ACC_W'(fll_accel);
-  assign aid_sum         = (AID_SUM_W'(aid_high) <<< 16) + AID_SUM_W'(aid_low);
-  assign aid_rate        = init ? init_carr_rate : carr_rate;
+  assign fll_freq_wide = ACC_W'(fll_freq);
+  assign fll_accel_wide = ACC_W'(fll_accel);
+  assign aid_sum = (AID_SUM_W'(aid_high) <<< 16) + AID_SUM_W'(aid_low);
+  assign aid_rate = init ? init_carr_rate : carr_rate;
   assign accel_into_freq = acc_accel_next >>> ACCEL_SHIFT;
 
+  assign pll_freq_wide = ACC_W'(pll_freq);
+  assign pll_accel_wide = ACC_W'(pll_accel);
+
   always_ff @(posedge clk) begin
-    // Multiply PLL error
+    // Multiply PLL error, with coefficients already scaled by the coherent epochs
     if (step[3]) begin
-      pll_prop  <= pll_disc * $signed({1'b0, cfg.pll_k1});
-      pll_freq  <= pll_disc * $signed({1'b0, cfg.pll_k2});
-      pll_accel <= pll_disc * $signed({1'b0, cfg.pll_k3});
+      pll_prop  <= pll_error * $signed({1'b0, cfg.pll_k1});
+      pll_freq  <= pll_error * $signed({1'b0, freq_coef});
+      pll_accel <= pll_error * $signed({1'b0, accel_coef});
     end
 
-    // Multiply FLL error and scale for 10 ms dumps
+    // Multiply FLL error and scale the PLL terms to 10 ms dumps
     if (step[4]) begin
+      pll_freq_scaled <= long_dump ? (pll_freq_wide <<< 3) + (pll_freq_wide <<< 1) : pll_freq_wide;
+      pll_accel_scaled <= long_dump ?
+          (pll_accel_wide <<< 6) + (pll_accel_wide <<< 5) + (pll_accel_wide <<< 2) : pll_accel_wide;
       if (fll_on) begin
         fll_freq  <= fll_disc * $signed({1'b0, cfg.fll_k1});
         fll_accel <= fll_disc * $signed({1'b0, cfg.fll_k2});
@@ -94,13 +107,7 @@ module kg_loop_filter
         fll_freq  <= '0;
         fll_accel <= '0;
       end
-      if (long_dump) begin
-        pll_freq_scaled  <= (pll_freq_wide <<< 3) + (pll_freq_wide <<< 1);
-        pll_accel_scaled <= (pll_accel_wide <<< 6) + (pll_accel_wide <<< 5) + (pll_accel_wide <<< 2);
-      end else begin
-        pll_freq_scaled  <= pll_freq_wide;
-        pll_accel_scaled <= pll_accel_wide;
-      end
+      prop_term <= (ACC_W'(pll_prop) <<< (FREQ_FRAC_W - PROP_SHIFT)) + RATE_HALF_LSB;
     end
 
     // Sum the integrator inputs
@@ -119,6 +126,7 @@ module kg_loop_filter
       acc_accel_next <= {
         acc_accel[ACC_W-1:HALF_W] + accel_step[ACC_W-1:HALF_W] + HALF_W'(accel_low[HALF_W]), accel_low[HALF_W-1:0]
       };
+      if (hold) acc_accel_next <= acc_accel;
       freq_partial <= {
         acc_freq[ACC_W-1:HALF_W] + freq_step[ACC_W-1:HALF_W] + HALF_W'(freq_low[HALF_W]), freq_low[HALF_W-1:0]
       };
@@ -134,11 +142,13 @@ module kg_loop_filter
         freq_partial[ACC_W-1:HALF_W] + accel_into_freq[ACC_W-1:HALF_W] + HALF_W'(freq_total_low[HALF_W]),
         freq_total_low[HALF_W-1:0]
       };
+      if (hold) acc_freq_next <= acc_freq;
     end
 
-    // Add the proportional path
+    // Add the proportional path before rounding, because two truncations leave a dead band in a narrow loop
     if (step[10]) begin
-      carr_rate <= CARR_RATE_W'(acc_freq_next >>> FREQ_FRAC_W) + CARR_RATE_W'(pll_prop >>> PROP_SHIFT);
+      carr_rate <= CARR_RATE_W'((acc_freq_next + prop_term) >>> FREQ_FRAC_W);
+      if (hold) carr_rate <= held_rate;
     end
 
     // Carrier aiding in two halves
@@ -151,9 +161,9 @@ module kg_loop_filter
       aid <= CODE_RATE_W'(aid_sum >>> 32);
     end
 
-    // Code rate of a new channel
+    // Code base of a new channel, or under host rates
     if (step[13]) begin
-      code_base_init <= init_code_rate - CODE_RATE_W'(aid);
+      code_base_init <= (init ? init_code_rate : stream_code_rate) - CODE_RATE_W'(aid);
     end
 
     // Multiply DLL error as the divider delivers it
@@ -164,6 +174,7 @@ module kg_loop_filter
     // Form the code rate
     if (step[14]) begin
       code_rate <= code_base + CODE_RATE_W'(aid) + CODE_RATE_W'(dll_product >>> DLL_SHIFT);
+      if (stream) code_rate <= stream_code_rate;
     end
   end
 

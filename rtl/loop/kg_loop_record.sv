@@ -13,6 +13,7 @@ module kg_loop_record
     input  logic signed  [           15:0] fll_disc,
     input  logic signed  [           15:0] dll_disc,
     input  logic signed  [           15:0] sll_disc,
+    input  logic signed  [           15:0] coherent_disc,
     input  logic signed  [ SUBC_OFS_W-1:0] subc_ofs,
     input  logic signed  [      TAP_W-1:0] soft_symbol,
     input  logic                           symbol,
@@ -58,16 +59,17 @@ module kg_loop_record
     record.data_i     = data_i;
     record.data_q     = data_q;
     if (live) begin
-      record.track_state = 4'(status.state);
-      record.soft_symbol = soft_symbol;
-      record.pll_disc    = pll_disc;
-      record.fll_disc    = fll_disc;
-      record.dll_disc    = dll_disc;
-      record.sll_disc    = sll_disc;
-      record.subc_ofs    = subc_ofs;
-      record.cn0         = status.cn0;
-      record.carr_rate   = carr_rate;
-      record.code_rate   = code_rate;
+      record.track_state   = 4'(status.state);
+      record.soft_symbol   = soft_symbol;
+      record.pll_disc      = pll_disc;
+      record.fll_disc      = fll_disc;
+      record.dll_disc      = dll_disc;
+      record.sll_disc      = sll_disc;
+      record.coherent_disc = coherent_disc;
+      record.subc_ofs      = subc_ofs;
+      record.cn0           = status.cn0;
+      record.carr_rate     = carr_rate;
+      record.code_rate     = code_rate;
     end
   end
 

@@ -3,39 +3,60 @@
 module kg_loop_track
   import kg_pkg::*;
   import kg_build_pkg::*;
+  import kg_loop_pkg::*;
 #(
-    parameter  int ROW_W  = 561,
+    parameter  int ROW_W  = 1007,
     parameter  int MAG_W  = 34,
     localparam int DISC_W = 16
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic         [           15:0] step,
-    input  logic                           is_dump,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                         [           15:0] step,
+    input  logic                                           is_dump,
+    input  logic                                           is_sync,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Start sample, antenna and the record fields of the event are not needed here
-    input  loop_cmd_t                      cmd,
-    input  dump_event_t                    dump,
+    // Antenna and the record fields of the event are not needed here
+    input  loop_cmd_t                                      cmd,
+    input  dump_event_t                                    dump,
+    input  sync_result_t                                   sync_result,
+    input  kg_csr_pkg::loop_global_cfg_t                   global_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic signed  [     DISC_W-1:0] pll_disc,
-    input  logic         [      MAG_W-1:0] prompt_mag,
-    input  logic signed  [      TAP_W-1:0] data_i,
-    input  logic signed  [      TAP_W-1:0] pilot_i,
-    input  logic signed  [     DISC_W-1:0] quotient,
-    output logic                           result_live,
-    output logic                           result_stale,
-    output logic                           result_loss,
-    output logic signed  [     DISC_W-1:0] result_fll_disc,
-    output logic signed  [      TAP_W-1:0] result_soft_symbol,
-    output logic                           result_symbol,
-    output logic signed  [CARR_RATE_W-1:0] result_carr_rate,
-    output logic         [CODE_RATE_W-1:0] result_code_rate,
-    output logic signed  [ SUBC_OFS_W-1:0] result_subc_ofs,
-    output logic                           result_sub_dump,
-    output chan_status_t                   result_status
+    input  logic signed                  [     DISC_W-1:0] pll_disc,
+    input  logic                         [     DISC_W-1:0] prompt_angle,
+    input  logic                         [     DISC_W-1:0] coherent_angle,
+    input  coherent_sum_t                                  coherent_sum,
+    input  logic                         [      MAG_W-1:0] prompt_mag,
+    input  logic signed                  [      TAP_W-1:0] data_i,
+    input  logic signed                  [      TAP_W-1:0] pilot_i,
+    input  logic signed                  [      TAP_W-1:0] pilot_q,
+    input  logic signed                  [     DISC_W-1:0] quotient,
+    output logic                                           coherent_write,
+    output coherent_sum_t                                  coherent_value,
+    output logic                                           result_stream,
+    output sample_n_t                                      result_apply_sample,
+    output logic                         [  SEC_IDX_W-1:0] result_sec_adjust,
+    output logic signed                  [     DISC_W-1:0] result_coherent_disc,
+    output sample_n_t                                      result_epoch_sample,
+    output logic                                           result_request,
+    output sync_req_t                                      result_sync_req,
+    output logic                                           result_sync_found,
+    output logic                                           result_sync_failed,
+    output logic                                           result_sync_stale,
+    output logic                                           result_live,
+    output logic                                           result_stale,
+    output logic                                           result_loss,
+    output logic signed                  [     DISC_W-1:0] result_fll_disc,
+    output logic signed                  [      TAP_W-1:0] result_soft_symbol,
+    output logic                                           result_symbol,
+    output logic signed                  [CARR_RATE_W-1:0] result_carr_rate,
+    output logic                         [CODE_RATE_W-1:0] result_code_rate,
+    output logic signed                  [ SUBC_OFS_W-1:0] result_subc_ofs,
+    output logic                                           result_sub_dump,
+    output chan_status_t                                   result_status
 );
 
   localparam int ACC_W = 56;
+  localparam int FREQ_FRAC_W = 24;
   localparam int STAT_W = 36;
   localparam int COUNT_W = 8;
   localparam int SOFT_COUNT_W = 4;
@@ -53,33 +74,43 @@ module kg_loop_track
   localparam logic signed [SUBC_OFS_W-1:0] QUARTER_PERIOD = 32'sh4000_0000;
   localparam logic signed [SUBC_OFS_W-1:0] HALF_PERIOD = 32'sh8000_0000;
 
+  // Host rates must apply before the next dump can send its update, so the window is just under 1 ms
+  localparam int HOST_WINDOW_SAMPLES = SAMPLE_RATE_HZ / 1000 - 64;
+  localparam logic signed [SAMPLE_N_W-1:0] HOST_WINDOW = SAMPLE_N_W'(HOST_WINDOW_SAMPLES);
+
   typedef struct packed {
-    loop_cfg_t                    cfg;
-    logic signed [ACC_W-1:0]      acc_freq;
-    logic signed [ACC_W-1:0]      acc_accel;
-    logic [CODE_RATE_W-1:0]       code_base;
-    logic signed [DISC_W-1:0]     prev_disc;
-    logic                         prev_valid;
-    logic [STAT_W-1:0]            cn0_mean;
-    logic [STAT_W-1:0]            cn0_deviation;
-    logic                         cn0_seeded;
-    logic [COUNT_W-1:0]           pll_count;
-    logic [COUNT_W-1:0]           fll_count;
-    logic [COUNT_W-1:0]           code_count;
-    logic                         pll_lock;
-    logic                         fll_lock;
-    logic                         code_lock;
-    track_state_e                 state;
-    logic                         sub_dump;
-    logic                         polarity;
-    logic signed [TAP_W-1:0]      soft_sum;
-    logic [SOFT_COUNT_W-1:0]      soft_count;
-    logic [PULL_COUNT_W-1:0]      pull_count;
-    logic signed [SUBC_OFS_W-1:0] subc_ofs;
-    logic [COUNT_W-1:0]           side_count;
-    logic [DISC_W-1:0]            pll_error_average;
-    logic signed [DISC_W-1:0]     fll_error_average;
-    logic [STAT_W-1:0]            cn0_previous;
+    loop_cfg_t                     cfg;
+    logic signed [ACC_W-1:0]       acc_freq;
+    logic signed [ACC_W-1:0]       acc_accel;
+    logic [CODE_RATE_W-1:0]        code_base;
+    logic signed [DISC_W-1:0]      prev_disc;
+    logic                          prev_valid;
+    logic [STAT_W-1:0]             cn0_mean;
+    logic [STAT_W-1:0]             cn0_deviation;
+    logic                          cn0_seeded;
+    logic [COUNT_W-1:0]            pll_count;
+    logic [COUNT_W-1:0]            fll_count;
+    logic [COUNT_W-1:0]            code_count;
+    logic                          pll_lock;
+    logic                          fll_lock;
+    logic                          code_lock;
+    track_state_e                  state;
+    logic                          sub_dump;
+    logic                          polarity;
+    logic signed [TAP_W-1:0]       soft_sum;
+    logic [SOFT_COUNT_W-1:0]       soft_count;
+    logic [PULL_COUNT_W-1:0]       pull_count;
+    logic signed [SUBC_OFS_W-1:0]  subc_ofs;
+    logic [COUNT_W-1:0]            side_count;
+    logic [DISC_W-1:0]             pll_error_average;
+    logic signed [DISC_W-1:0]      fll_error_average;
+    logic [STAT_W-1:0]             cn0_previous;
+    secondary_code_t               sec_code;
+    sync_row_t                     sync;
+    logic [3:0]                    coherent_count;
+    logic signed [CARR_RATE_W-1:0] carr_rate_held;
+    sample_n_t                     epoch_sample;
+    host_rates_t                   host;
   } row_t;
 
   typedef struct packed {
@@ -104,6 +135,7 @@ module kg_loop_track
   logic live;
   row_t row;
   row_t row_next;
+  row_t row_write;
   row_t init_row;
   logic write_en;
 
@@ -149,12 +181,51 @@ module kg_loop_track
   logic side_step;
   logic lock_polarity;
   logic polarity_next;
+  logic is_rates;
 
-  assign is_init = !is_dump && (cmd.kind == LOOP_ITEM_INIT);
-  assign is_settings = !is_dump && (cmd.kind == LOOP_ITEM_SETTINGS);
-  assign is_stop = !is_dump && (cmd.kind == LOOP_ITEM_STOP);
-  assign channel = is_dump ? {dump.lane, dump.slot} : cmd.channel;
-  assign item_gen = is_dump ? dump.gen : cmd.gen;
+  // Four-quadrant and coherent tracking
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the fields of the error selection are taken from the memory output
+  row_t row_read;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic synced_read;
+  logic [DISC_W-1:0] four_quadrant;
+  logic [DISC_W-1:0] coherent_error;
+  logic signed [DISC_W-1:0] loop_error;
+  logic [3:0] epochs_read;
+  logic [COEF_W+3:0] freq_coef;
+  logic [COEF_W+7:0] accel_coef;
+  logic synced;
+  logic [3:0] epochs;
+  logic pll_run;
+  logic hold;
+  logic [3:0] coherent_count_next;
+  coherent_sum_t wiped_prompt;
+
+  // Host rates
+  sample_n_t base_apply;
+  logic signed [SAMPLE_N_W-1:0] host_lead;
+  logic host_due;
+  sample_n_t apply_sample;
+  logic signed [CARR_RATE_W-1:0] host_carr_rate;
+  logic [CODE_RATE_W-1:0] host_code_rate;
+  logic signed [CARR_RATE_W-1:0] held_rate;
+  logic stream;
+
+  // Secondary sync
+  sync_row_t sync_next;
+  logic sync_apply;
+  logic sync_request;
+  logic sync_found;
+  logic sync_failed;
+  logic sync_stale;
+
+  assign is_init = !is_dump && !is_sync && (cmd.kind == LOOP_ITEM_INIT);
+  assign is_settings = !is_dump && !is_sync && (cmd.kind == LOOP_ITEM_SETTINGS);
+  assign is_stop = !is_dump && !is_sync && (cmd.kind == LOOP_ITEM_STOP);
+  assign is_rates = !is_dump && !is_sync && (cmd.kind == LOOP_ITEM_RATES);
+  assign channel = is_dump ? {dump.lane, dump.slot} : is_sync ? sync_result.channel : cmd.channel;
+  assign item_gen = is_dump ? dump.gen : is_sync ? sync_result.gen : cmd.gen;
   assign channel_in_range = channel < CHANNEL_W'(NUM_CHANNELS);
   assign current = channel_in_range && lookup_active && (lookup_gen == item_gen);
   assign lock_limit = (row.cfg.lock_count == '0) ? COUNT_W'(1) : row.cfg.lock_count;
@@ -170,7 +241,7 @@ module kg_loop_track
       .read_row      (read_row),
       .write_en      (write_en),
       .write_channel (channel),
-      .write_row     (row_next),
+      .write_row     (row_write),
       .lookup_channel(channel),
       .lookup_gen    (lookup_gen),
       .lookup_active (lookup_active),
@@ -181,30 +252,36 @@ module kg_loop_track
   );
 
   // Drop the writeback if the generation moved since the read
-  assign write_en = step[15] && (is_init ? channel_in_range : (live && current && (is_dump || is_settings)));
+  assign write_en = step[15] && (is_init ? channel_in_range : (live && current && !is_stop));
 
   kg_loop_filter #(
       .ACC_W(ACC_W)
   ) u_filter (
-      .clk           (clk),
-      .step          (step),
-      .pll_disc      (pll_disc),
-      .fll_disc      (fll_disc),
-      .quotient      (quotient),
-      .cfg           (row.cfg),
-      .fll_on        (row.state == TRACK_PULL_IN),
-      .long_dump     (!row.sub_dump),
-      .acc_freq      (row.acc_freq),
-      .acc_accel     (row.acc_accel),
-      .code_base     (row.code_base),
-      .init          (is_init),
-      .init_carr_rate(cmd.carr_rate),
-      .init_code_rate(cmd.code_rate),
-      .acc_freq_next (acc_freq_next),
-      .acc_accel_next(acc_accel_next),
-      .carr_rate     (carr_rate),
-      .code_rate     (result_code_rate),
-      .code_base_init(code_base_init)
+      .clk             (clk),
+      .step            (step),
+      .pll_error       (loop_error),
+      .fll_disc        (fll_disc),
+      .quotient        (quotient),
+      .cfg             (row.cfg),
+      .fll_on          (row.state == TRACK_PULL_IN),
+      .freq_coef       (freq_coef),
+      .accel_coef      (accel_coef),
+      .long_dump       (!row.sub_dump),
+      .hold            (hold),
+      .held_rate       (held_rate),
+      .stream          (stream),
+      .stream_code_rate(host_code_rate),
+      .acc_freq        (row.acc_freq),
+      .acc_accel       (row.acc_accel),
+      .code_base       (row.code_base),
+      .init            (is_init),
+      .init_carr_rate  (cmd.carr_rate),
+      .init_code_rate  (cmd.code_rate),
+      .acc_freq_next   (acc_freq_next),
+      .acc_accel_next  (acc_accel_next),
+      .carr_rate       (carr_rate),
+      .code_rate       (result_code_rate),
+      .code_base_init  (code_base_init)
   );
 
   kg_loop_cn0 #(
@@ -252,7 +329,114 @@ module kg_loop_track
     init_row.state             = TRACK_PULL_IN;
     init_row.sub_dump          = 1'b1;
     init_row.pll_error_average = PLL_ERROR_START;
+    init_row.sec_code          = cmd.sec_code;
+    init_row.sync.state        = SYNC_COLLECT;
+    init_row.carr_rate_held    = cmd.carr_rate;
+    init_row.epoch_sample      = cmd.start_sample;
+    init_row.host.carr_rate    = cmd.carr_rate;
+    init_row.host.code_rate    = cmd.code_rate;
   end
+
+  // The code rate of a dump comes out with the row, so it joins the row on the way to the memory
+  always_comb begin
+    row_write = row_next;
+    if (is_dump) row_write.host.code_rate = result_code_rate;
+  end
+
+  // Four-quadrant error once synchronized, from the row as it is read
+  assign row_read = row_t'(read_row);
+  assign synced_read = row_read.sync.state == SYNC_DONE;
+  assign four_quadrant = prompt_angle + {dump.sec_chip ^ row_read.polarity, 15'd0};
+  assign coherent_error = coherent_angle + {row_read.polarity, 15'd0};
+  assign epochs_read = synced_read ? coherent_epochs(row_read.cfg.coherent_epochs) : 4'd1;
+
+  // Scale the integrator coefficients by the coherent epochs here, so no wide multiply follows the error
+  always_ff @(posedge clk) begin
+    if (step[2]) begin
+      freq_coef  <= row_read.cfg.pll_k2 * epochs_read;
+      accel_coef <= row_read.cfg.pll_k3 * (epochs_read * epochs_read);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step[2]) begin
+      loop_error <= pll_disc;
+      if (synced_read) loop_error <= (row_read.coherent_count == '0) ? four_quadrant : coherent_error;
+    end
+  end
+
+  // Coherent interval and loop scale
+  assign synced = row.sync.state == SYNC_DONE;
+  assign epochs = synced ? coherent_epochs(row.cfg.coherent_epochs) : 4'd1;
+  assign stream = row.cfg.stream_mode;
+
+  always_ff @(posedge clk) begin
+    if (step[3]) begin
+      pll_run <= !synced || (row.coherent_count + 1'b1 >= epochs);
+    end
+    if (step[4]) begin
+      hold <= stream || !pll_run;
+      coherent_count_next <= (synced && !pll_run) ? row.coherent_count + 1'b1 : '0;
+    end
+  end
+
+  // Secondary chip wiped from the prompt, 1 counting as -1
+  always_comb begin
+    wiped_prompt.i = COHERENT_W'(pilot_i);
+    wiped_prompt.q = COHERENT_W'(pilot_q);
+    if (dump.sec_chip) begin
+      wiped_prompt.i = -COHERENT_W'(pilot_i);
+      wiped_prompt.q = -COHERENT_W'(pilot_q);
+    end
+  end
+
+  // Host rates due by the next dump take effect with this update
+  always_ff @(posedge clk) begin
+    if (step[3]) begin
+      base_apply <= dump.sample + SAMPLE_N_W'(global_cfg.apply_delay);
+    end
+    if (step[4]) begin
+      host_lead <= $signed(row.host.next_sample - base_apply);
+    end
+    if (step[5]) begin
+      host_due       <= row.host.next_valid && (host_lead < HOST_WINDOW);
+      apply_sample   <= base_apply;
+      host_carr_rate <= row.host.carr_rate;
+      host_code_rate <= row.host.code_rate;
+      if (row.host.next_valid && (host_lead < HOST_WINDOW)) begin
+        host_carr_rate <= row.host.next_carr_rate;
+        host_code_rate <= row.host.next_code_rate;
+        if (host_lead > 0) apply_sample <= row.host.next_sample;
+      end
+    end
+  end
+
+  assign held_rate = stream ? host_carr_rate : row.carr_rate_held;
+
+  kg_loop_sync u_sync (
+      .clk            (clk),
+      .step           (step),
+      .dump_item      (is_dump),
+      .sync_item      (is_sync),
+      .live           (live),
+      .result         (sync_result),
+      .row            (row.sync),
+      .tracking_10ms  (row.state == TRACK_LOCKED && !row.sub_dump),
+      .epoch          (dump.epoch),
+      .sec_idx        (dump.sec_idx),
+      .prompt_negative(pilot_i[TAP_W-1]),
+      .pll_lock       (pll_detector.flag),
+      .loss           (loss),
+      .side_step      (side_step),
+      .enable         (global_cfg.sync_enable),
+      .sign_setting   (global_cfg.sync_signs),
+      .row_next       (sync_next),
+      .apply          (sync_apply),
+      .request        (sync_request),
+      .found          (sync_found),
+      .failed         (sync_failed),
+      .stale          (sync_stale)
+  );
 
   always_ff @(posedge clk) begin
     // Check generation and read the row
@@ -309,7 +493,7 @@ module kg_loop_track
     end
 
     if (step[12]) begin
-      subc_ofs_next <= row.subc_ofs + SUBC_OFS_W'(sll_scaled >>> SLL_SHIFT);
+      subc_ofs_next <= stream ? row.subc_ofs : row.subc_ofs + SUBC_OFS_W'(sll_scaled >>> SLL_SHIFT);
     end
 
     // Step half a period off a side peak
@@ -317,7 +501,7 @@ module kg_loop_track
       side_step <= 1'b0;
       subc_ofs_stepped <= subc_ofs_next;
       side_count_next <= '0;
-      if (subc_ofs_next > QUARTER_PERIOD || subc_ofs_next < -QUARTER_PERIOD) begin
+      if (!stream && (subc_ofs_next > QUARTER_PERIOD || subc_ofs_next < -QUARTER_PERIOD)) begin
         if (row.side_count + 1'b1 >= lock_limit) begin
           side_step <= 1'b1;
           subc_ofs_stepped <= subc_ofs_next + HALF_PERIOD;
@@ -379,31 +563,62 @@ module kg_loop_track
       end else if (is_settings) begin
         row_next     <= row;
         row_next.cfg <= cmd.cfg;
+        // Clear the acceleration as well, because it is held per update of the old interval
+        if (cmd.cfg.coherent_epochs != row.cfg.coherent_epochs) begin
+          row_next.coherent_count <= '0;
+          row_next.acc_accel      <= '0;
+        end
+      end else if (is_rates) begin
+        row_next                     <= row;
+        row_next.host.next_carr_rate <= cmd.carr_rate;
+        row_next.host.next_code_rate <= cmd.code_rate;
+        row_next.host.next_sample    <= cmd.start_sample;
+        row_next.host.next_valid     <= 1'b1;
+      end else if (is_sync) begin
+        row_next      <= row;
+        row_next.sync <= sync_next;
       end else begin
-        row_next.cfg               <= row.cfg;
-        row_next.acc_freq          <= acc_freq_next;
-        row_next.acc_accel         <= acc_accel_next;
-        row_next.code_base         <= row.code_base;
-        row_next.prev_disc         <= pll_disc;
-        row_next.prev_valid        <= !switch_long;
-        row_next.cn0_mean          <= switch_long ? mean_rescaled : mean_next;
-        row_next.cn0_deviation     <= switch_long ? deviation_rescaled : deviation_next;
-        row_next.cn0_seeded        <= 1'b1;
-        row_next.pll_count         <= pll_detector.count;
-        row_next.fll_count         <= fll_detector.count;
-        row_next.code_count        <= code_detector.count;
-        row_next.pll_lock          <= pll_detector.flag;
-        row_next.fll_lock          <= fll_detector.flag;
-        row_next.code_lock         <= code_detector.flag;
-        row_next.state             <= state_next;
-        row_next.sub_dump          <= row.sub_dump && !switch_long;
-        row_next.polarity          <= polarity_next ^ side_step;
-        row_next.subc_ofs          <= subc_ofs_stepped;
-        row_next.side_count        <= side_count_next;
-        row_next.pll_error_average <= pll_error_average;
-        row_next.fll_error_average <= fll_error_average;
-        row_next.cn0_previous      <= switch_long ? previous_rescaled : STAT_W'(prompt_mag);
-        row_next.pull_count        <= pull_count_next;
+        row_next.cfg                 <= row.cfg;
+        row_next.acc_freq            <= acc_freq_next;
+        row_next.acc_accel           <= acc_accel_next;
+        row_next.code_base           <= row.code_base;
+        row_next.prev_disc           <= pll_disc;
+        row_next.prev_valid          <= !switch_long;
+        row_next.cn0_mean            <= switch_long ? mean_rescaled : mean_next;
+        row_next.cn0_deviation       <= switch_long ? deviation_rescaled : deviation_next;
+        row_next.cn0_seeded          <= 1'b1;
+        row_next.pll_count           <= pll_detector.count;
+        row_next.fll_count           <= fll_detector.count;
+        row_next.code_count          <= code_detector.count;
+        row_next.pll_lock            <= pll_detector.flag;
+        row_next.fll_lock            <= fll_detector.flag;
+        row_next.code_lock           <= code_detector.flag;
+        row_next.state               <= state_next;
+        row_next.sub_dump            <= row.sub_dump && !switch_long;
+        row_next.polarity            <= polarity_next ^ side_step;
+        row_next.subc_ofs            <= subc_ofs_stepped;
+        row_next.side_count          <= side_count_next;
+        row_next.pll_error_average   <= pll_error_average;
+        row_next.fll_error_average   <= fll_error_average;
+        row_next.cn0_previous        <= switch_long ? previous_rescaled : STAT_W'(prompt_mag);
+        row_next.pull_count          <= pull_count_next;
+        row_next.sec_code            <= row.sec_code;
+        row_next.sync                <= sync_next;
+        row_next.coherent_count      <= (loss || side_step) ? '0 : coherent_count_next;
+        row_next.carr_rate_held      <= carr_rate;
+        row_next.epoch_sample        <= dump.epoch ? dump.sample : row.epoch_sample;
+        row_next.host.carr_rate      <= carr_rate;
+        row_next.host.next_carr_rate <= row.host.next_carr_rate;
+        row_next.host.next_code_rate <= row.host.next_code_rate;
+        row_next.host.next_sample    <= row.host.next_sample;
+        row_next.host.next_valid     <= row.host.next_valid && !(stream && host_due);
+        if (sync_apply) row_next.polarity <= row.sync.polarity;
+        if (sync_apply && coherent_epochs(row.cfg.coherent_epochs) != 4'd1) row_next.acc_accel <= '0;
+        if (stream) begin
+          row_next.acc_freq  <= ACC_W'(host_carr_rate) <<< FREQ_FRAC_W;
+          row_next.acc_accel <= '0;
+          row_next.code_base <= code_base_init;
+        end
         if (!row.sub_dump) begin
           row_next.soft_sum   <= '0;
           row_next.soft_count <= '0;
@@ -416,20 +631,39 @@ module kg_loop_track
         end
       end
 
-      result_live             <= is_dump && live;
-      result_stale            <= is_dump && !live;
-      result_loss             <= is_dump && live && loss;
-      result_fll_disc         <= fll_disc;
-      result_carr_rate        <= carr_rate;
-      result_subc_ofs         <= subc_ofs_stepped;
-      result_sub_dump         <= row.sub_dump && !switch_long;
-      result_status.cn0       <= cn0;
-      result_status.state     <= state_next;
-      result_status.pll_lock  <= pll_detector.flag;
-      result_status.fll_lock  <= fll_detector.flag;
+      result_live <= is_dump && live;
+      result_stale <= is_dump && !live;
+      result_loss <= is_dump && live && loss;
+      result_fll_disc <= fll_disc;
+      result_carr_rate <= carr_rate;
+      result_subc_ofs <= subc_ofs_stepped;
+      result_sub_dump <= row.sub_dump && !switch_long;
+      result_status.cn0 <= cn0;
+      result_status.state <= state_next;
+      result_status.pll_lock <= pll_detector.flag;
+      result_status.fll_lock <= fll_detector.flag;
       result_status.code_lock <= code_detector.flag;
-      result_status.sec_sync  <= 1'b0;
-      result_status.polarity  <= polarity_next ^ side_step;
+      result_status.sec_sync <= sync_next.state == SYNC_DONE;
+      result_status.polarity <= sync_apply ? row.sync.polarity : polarity_next ^ side_step;
+      result_stream <= is_dump && live && stream;
+      result_apply_sample <= (stream && host_due) ? apply_sample : base_apply;
+      result_sec_adjust <= sync_apply ? row.sync.offset : '0;
+      result_coherent_disc <= (synced && pll_run) ? loop_error : '0;
+      result_epoch_sample <= dump.epoch ? dump.sample : row.epoch_sample;
+      result_request <= sync_request;
+      result_sync_found <= sync_found;
+      result_sync_failed <= sync_failed;
+      result_sync_stale <= sync_stale;
+      result_sync_req <= '{
+          channel: channel,
+          gen: item_gen,
+          sec_code: row.sec_code,
+          count: sync_next.count,
+          start_idx: sync_next.start_idx,
+          signs: sync_next.signs
+      };
+      coherent_write <= is_dump && live && current && synced;
+      coherent_value <= (row.coherent_count == '0) ? wiped_prompt : coherent_sum;
       if (!row.sub_dump) begin
         result_symbol      <= dump.epoch;
         result_soft_symbol <= dump.epoch ? data_polarized : '0;
