@@ -1,48 +1,61 @@
 #!/usr/bin/env bash
-# Run one registered test under one simulator
+# Run one registered test on a built testbench
 set -u
 
 test_name=$1
 build=$2
 seed_name=$3
 simulator=$4
-files=$5
-top=$6
+top=$5
+bench_dir=$6
 out=$7
-extra=${8:-}
+random_modules=$8
+extra=${9:-}
 
 seed=$(printf '%s' "$seed_name" | cksum | cut -d' ' -f1)
 run_dir=$out/$test_name.$build.$seed_name.$simulator
+rm -rf "$run_dir"
 mkdir -p "$run_dir"
-list=$run_dir/files.f
-printf '%s\n' "rtl/build/$build/kg_build_pkg.sv" "-f rtl/kg_common.f" "-f $files" > "$list"
+log=$run_dir/log
 
 echo "run $test_name build=$build seed=$seed_name simulator=$simulator"
-case $simulator in
-  poppy)
-    poppy sim -f "$list" --top "$top" --seed "$seed" "+seed_name=$seed_name" $extra > "$run_dir/log" 2>&1
-    status=$?
-    ;;
-  verilator)
-    if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-        -O1 --top-module "$top" -f "$list" -Mdir "$run_dir/obj" -j 4 > "$run_dir/build.log" 2>&1; then
-      "$run_dir/obj/V$top" "+seed_name=$seed_name" "+verilator+seed+$seed" +verilator+rand+reset+2 > "$run_dir/log" 2>&1
+if [ "$(cat "$bench_dir/status" 2>/dev/null)" != ok ]; then
+  { echo "testbench not built: $bench_dir"; tail -n 20 "$bench_dir/build.log" 2>/dev/null; } > "$log"
+  status=1
+else
+  case $simulator in
+    poppy)
+      # Start the design from random two-state values, as Verilator does
+      two_state=()
+      for module in $random_modules; do
+        two_state+=(--two-state-module "$module")
+      done
+      if [ ${#two_state[@]} -eq 0 ]; then
+        echo "no design module named for a random start" > "$log"
+        status=1
+      else
+        poppy sim -f "$bench_dir/files.f" --top "$top" --seed "$seed" "--two-state=random:$seed" "${two_state[@]}" \
+          "+test=$test_name" "+seed_name=$seed_name" $extra > "$log" 2>&1
+        status=$?
+      fi
+      ;;
+    verilator)
+      # Verilator takes seeds below 2^31 only
+      "$bench_dir/obj/V$top" "+test=$test_name" "+seed_name=$seed_name" "+verilator+seed+$((seed % 2147483646 + 1))" \
+        +verilator+rand+reset+2 $extra > "$log" 2>&1
       status=$?
-    else
-      cp "$run_dir/build.log" "$run_dir/log"
+      ;;
+    *)
+      echo "unknown simulator $simulator" > "$log"
       status=1
-    fi
-    ;;
-  *)
-    echo "unknown simulator $simulator" > "$run_dir/log"
-    status=1
-    ;;
-esac
+      ;;
+  esac
+fi
 
 # Pass needs exit 0 and a closing count with no failure
-if [ "$status" -eq 0 ] && grep -Eq "${test_name}: [1-9][0-9]* passed, 0 failed\s*$" "$run_dir/log"; then
+if [ "$status" -eq 0 ] && grep -Eq "^${test_name}: [1-9][0-9]* passed, 0 failed\s*$" "$log"; then
   echo "PASS $test_name $build $seed_name $simulator"
 else
-  tail -n 20 "$run_dir/log"
+  tail -n 20 "$log"
   echo "FAIL $test_name $build $seed_name $simulator"
 fi

@@ -1,0 +1,66 @@
+#!/usr/bin/env bash
+# Build one testbench for one build and simulator
+set -u
+
+bench=$1
+build=$2
+simulator=$3
+top=$4
+files=$5
+dir=$6
+random_modules=${7:-}
+jobs=${BUILD_JOBS:-2}
+
+mkdir -p "$dir"
+rm -f "$dir/status"
+list=$dir/files.f
+printf '%s\n' "rtl/build/$build/kg_build_pkg.sv" "-f rtl/kg_common.f" "-f $files" > "$list"
+
+echo "build $bench build=$build simulator=$simulator"
+start=$(date +%s)
+case $simulator in
+  poppy)
+    # The simulator compiles on every run, so only check that the bench elaborates
+    poppy sim --lint-only -f "$list" --top "$top" > "$dir/build.log" 2>&1
+    status=$?
+
+    # Refuse a random-start module that is not in the sources, which the simulator would ignore
+    if [ "$status" -eq 0 ]; then
+      poppy pp -E -f "$list" > "$dir/source.txt" 2>> "$dir/build.log"
+      for module in $random_modules; do
+        if ! grep -Eq "^\s*module\s+$module\b" "$dir/source.txt"; then
+          echo "random-start module $module not found" >> "$dir/build.log"
+          status=1
+        fi
+      done
+      rm -f "$dir/source.txt"
+    fi
+    ;;
+  verilator)
+    # Split the C++ and compile it at -O1, which cuts the top level's build by a third at the same run time
+    make_flags="OPT_FAST=-O1 OPT_SLOW=-O0"
+
+    # Share the compiled runtime between testbenches through ccache where it is installed
+    if command -v ccache > /dev/null; then
+      export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+      make_flags="$make_flags OBJCACHE=ccache"
+    fi
+    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+      -O1 --output-split 4000 -MAKEFLAGS "$make_flags" --top-module "$top" -f "$list" \
+      -Mdir "$dir/obj" -j "$jobs" > "$dir/build.log" 2>&1
+    status=$?
+    ;;
+  *)
+    echo "unknown simulator $simulator" > "$dir/build.log"
+    status=1
+    ;;
+esac
+
+if [ "$status" -eq 0 ]; then
+  echo ok > "$dir/status"
+  echo "built $bench build=$build simulator=$simulator in $(($(date +%s) - start)) s"
+else
+  echo failed > "$dir/status"
+  tail -n 20 "$dir/build.log"
+  echo "build of $bench failed, build=$build simulator=$simulator"
+fi

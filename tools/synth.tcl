@@ -1,0 +1,64 @@
+# Synthesis of one build at the slow corner
+
+lassign $argv top file_list sdc out_dir threads
+
+# Expand a file list into sources and include folders
+proc read_list {path sources_name includes_name} {
+  upvar $sources_name sources
+  upvar $includes_name includes
+  set handle [open $path]
+  set words {}
+  foreach line [split [read $handle] "\n"] {
+    regsub {//.*$} $line {} line
+    lappend words {*}$line
+  }
+  close $handle
+  for {set index 0} {$index < [llength $words]} {incr index} {
+    set word [lindex $words $index]
+    if {$word eq "-f"} {
+      incr index
+      read_list [lindex $words $index] sources includes
+    } elseif {[string match +incdir+* $word]} {
+      lappend includes [string trimright [string range $word 8 end] +]
+    } elseif {[string match -* $word]} {
+      incr index
+    } elseif {[regexp {\.(sv|v)$} $word]} {
+      lappend sources $word
+    }
+  }
+}
+
+set sources {}
+set includes {}
+read_list $file_list sources includes
+
+# Libraries: standard cells first, as the first sets the units, then the macros
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$::env(SYNTH_LIBS)
+set_thread_count $threads
+
+set include_options {}
+foreach folder $includes {
+  lappend include_options -include $folder
+}
+# Keep register polarity so the netlist can be proved against the RTL
+set_design_rules -same_polarity
+
+read_rtl -top $top {*}$include_options {*}$sources
+link_design $top
+read_sdc $sdc
+synthesize -stages $out_dir/stages
+
+write_netlist $out_dir/$top.v
+
+# Reports, each under a marked heading for the report reader
+foreach {heading command} {
+  "worst slack" {report_worst_slack -max}
+  "total negative slack" {report_tns -max}
+  "endpoints" {report_checks -group_path_count 1000000 -format end}
+  "worst paths" {report_checks -path_count 20}
+  "cell usage" {report_cell_usage}
+} {
+  puts "==== $heading ===="
+  eval $command
+}
+puts "==== end ===="
