@@ -5,19 +5,34 @@ include tools/kg_tools.mk
 BUILDS := survey lite
 SIMULATORS := $(PRIMARY_SIMULATOR) verilator
 OUT ?= build/make
+BENCHES :=
 TESTS :=
 
 include $(sort $(wildcard dv/unit/*/tests.mk))
 -include dv/tb/tests.mk
 
-# One run per test, build, seed and simulator
-run_names = $(foreach b,$($(1)_BUILDS),$(foreach s,$($(1)_SEEDS),$(foreach m,$(SIMULATORS),$(1).$(b).$(s).$(m))))
+# Runs are named test.build.seed.simulator and testbenches bench.build.simulator
+field = $(word $(1),$(subst ., ,$(2)))
+test_builds = $(or $($(1)_BUILDS),$($($(1)_BENCH)_BUILDS))
+run_names = $(foreach b,$(call test_builds,$(1)),$(foreach s,$(2),$(foreach m,$(SIMULATORS),$(1).$(b).$(s).$(m))))
+bench_names = $(foreach b,$($(1)_BUILDS),$(foreach m,$(SIMULATORS),$(1).$(b).$(m)))
+run_bench = $($(call field,1,$(1))_BENCH).$(call field,2,$(1)).$(call field,4,$(1))
+
+reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
+
 CI_TESTS := $(foreach t,$(TESTS),$(if $($(t)_LONG),,$(t)))
 LONG_TESTS := $(foreach t,$(TESTS),$(if $($(t)_LONG),$(t)))
-CI_RUNS := $(foreach t,$(CI_TESTS),$(call run_names,$(t)))
-LONG_RUNS := $(foreach t,$(LONG_TESTS),$(call run_names,$(t)))
+CI_RUNS := $(foreach t,$(CI_TESTS),$(call run_names,$(t),$($(t)_SEEDS)))
+LONG_RUNS := $(foreach t,$(LONG_TESTS),$(call run_names,$(t),$($(t)_SEEDS))) \
+  $(foreach t,$(TESTS),$(call run_names,$(t),$($(t)_LONG_SEEDS)))
+ALL_RUNS := $(sort $(CI_RUNS) $(LONG_RUNS))
+ALL_BENCHES := $(foreach b,$(BENCHES),$(call bench_names,$(b)))
 
-.PHONY: all ci lint test test-long elab mutants clean list-tests
+# A testbench is rebuilt when any source or the build script changes
+BENCH_SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.v' -o -name '*.f' -o -name '*.c' \)) \
+  $(BUILD_BENCH)
+
+.PHONY: all ci lint benches test test-long elab mutants synth clean list-tests
 PYTHON ?= /usr/bin/python3
 export PYTHON
 
@@ -31,13 +46,25 @@ ci:
 	@$(MAKE) --no-print-directory mutants
 
 list-tests:
-	@$(foreach t,$(TESTS),echo "$(t) builds=$($(t)_BUILDS) seeds=$($(t)_SEEDS)$(if $($(t)_LONG), long)$(if $($(t)_KNOWN), known-issue)";)
+	@$(foreach t,$(TESTS),echo "$(t) bench=$($(t)_BENCH) builds=$(call test_builds,$(t)) seeds=$($(t)_SEEDS)$(if $($(t)_LONG_SEEDS), long-seeds=$($(t)_LONG_SEEDS))$(if $($(t)_LONG), long)$(if $($(t)_KNOWN), known-issue)";)
+
+# Build each testbench once per build and simulator
+benches: $(addprefix $(OUT)/bench/,$(addsuffix /status,$(ALL_BENCHES)))
+
+$(OUT)/bench/%/status: $(BENCH_SOURCES)
+	@$(BUILD_BENCH) $(call field,1,$*) $(call field,2,$*) $(call field,3,$*) $($(call field,1,$*)_TOP) \
+	  $($(call field,1,$*)_FILES) $(@D) "$($(call field,1,$*)_RANDOM_INIT)"
+
+# Runs reuse the testbench. A test's NEEDS files are made first, and % in NEEDS and FLAGS stands for the build
+$(foreach r,$(ALL_RUNS),$(eval $(OUT)/runs/$(r).result: $(OUT)/bench/$(call run_bench,$(r))/status \
+  $(subst %,$(call field,2,$(r)),$($(call field,1,$(r))_NEEDS))))
 
 $(OUT)/runs/%.result:
 	@mkdir -p $(@D)
-	@set -- $(subst ., ,$*); \
-	  $(RUN_TEST) $$1 $$2 $$3 $$4 $($(firstword $(subst ., ,$*))_FILES) $($(firstword $(subst ., ,$*))_TOP) \
-	    $(OUT)/runs "$($(firstword $(subst ., ,$*))_FLAGS_$(word 4,$(subst ., ,$*)))" | tee $@.tmp; \
+	@$(RUN_TEST) $(call field,1,$*) $(call field,2,$*) $(call field,3,$*) $(call field,4,$*) \
+	  $($($(call field,1,$*)_BENCH)_TOP) $(OUT)/bench/$(call run_bench,$*) $(OUT)/runs \
+	  "$($($(call field,1,$*)_BENCH)_RANDOM_INIT)" \
+	  "$(subst %,$(call field,2,$*),$($(call field,1,$*)_FLAGS)) $($(call field,1,$*)_FLAGS_$(call field,4,$*))" | tee $@.tmp; \
 	  tail -n 1 $@.tmp > $@; rm -f $@.tmp
 
 # Summarize runs; a registered known issue fails without failing the target
@@ -65,9 +92,10 @@ $(OUT)/known.txt: FORCE
 	  $(foreach m,$(SIMULATORS),$(if $($(t)_KNOWN_$(m)),$(t).$(m)))) > $@
 FORCE:
 
+# Runs are asked for in reverse, so the top level, registered last and slowest to build, starts first
 test: $(OUT)/known.txt
 	@rm -f $(addprefix $(OUT)/runs/,$(addsuffix .result,$(CI_RUNS)))
-	@$(MAKE) --no-print-directory $(addprefix $(OUT)/runs/,$(addsuffix .result,$(CI_RUNS)))
+	@$(MAKE) --no-print-directory $(addprefix $(OUT)/runs/,$(addsuffix .result,$(call reverse,$(CI_RUNS))))
 	$(call summarize,$(CI_RUNS))
 
 test-long: $(OUT)/known.txt
@@ -77,9 +105,9 @@ test-long: $(OUT)/known.txt
 
 # Run one test in every build and simulator: make test-NAME
 test-%: $(OUT)/known.txt
-	@rm -f $(addprefix $(OUT)/runs/,$(addsuffix .result,$(call run_names,$*)))
-	@$(MAKE) --no-print-directory $(addprefix $(OUT)/runs/,$(addsuffix .result,$(call run_names,$*)))
-	$(call summarize,$(call run_names,$*))
+	@rm -f $(addprefix $(OUT)/runs/,$(addsuffix .result,$(call run_names,$*,$($*_SEEDS))))
+	@$(MAKE) --no-print-directory $(addprefix $(OUT)/runs/,$(addsuffix .result,$(call run_names,$*,$($*_SEEDS))))
+	$(call summarize,$(call run_names,$*,$($*_SEEDS)))
 
 # Lint each shipped build
 lint:
@@ -106,6 +134,23 @@ elab:
 	  grep -q "$(ELAB_REPORT_MARK)" $(OUT)/elab/$$b.log || { echo "elab $$b: no report"; exit 1; }; \
 	done
 	@echo "elab: passed"
+
+# Synthesis of the full survey build at the slow corner
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_TOP := kg_b1c_survey
+SYNTH_THREADS ?= 2
+SYNTH_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS = $(patsubst rtl/macros/%.sv,$(ASAP7_LIB_DIR)/%.lib,$(shell cat rtl/kg_macros.f))
+
+synth:
+	@mkdir -p $(OUT)/synth
+	@echo "synth: $(SYNTH_TOP) with syn/$(SYNTH_TOP).sdc, log in $(OUT)/synth/synth.log"
+	@SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(SYNTH_RUN) $(SYNTH_TOP) rtl/$(SYNTH_TOP).f \
+	  syn/$(SYNTH_TOP).sdc $(OUT)/synth $(SYNTH_THREADS) > $(OUT)/synth/synth.log 2>&1 || \
+	  { tail -n 30 $(OUT)/synth/synth.log; exit 1; }
+	@$(PYTHON) $(SYNTH_REPORT) $(OUT)/synth/synth.log
 
 clean:
 	rm -rf build

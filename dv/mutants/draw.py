@@ -9,6 +9,7 @@ import subprocess
 import sys
 
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
+NOTE = "# Deliberate test bugs: each row is planted in a copy of the sources only, never in the product\n"
 HEADER = "id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n"
 
 CONTROL_HINT = re.compile(r"\b(if|else|case|valid|ready|state|full|empty|count|gen|pending|busy|done|"
@@ -98,8 +99,8 @@ def main():
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
-    rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [HEADER]
-    next_id = len(rows)
+    rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [NOTE, HEADER]
+    next_id = sum(1 for row in rows if row.startswith("M")) + 1
     control, other = [], []
     for name in args.files:
         for number, text in candidate_lines(pathlib.Path(name)):

@@ -16,21 +16,28 @@ run_one() {
   local copy=$out/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  git ls-files -z | xargs -0 cp --parents -t "$copy"
-  local current
-  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
-  if [ "$current" != "$old" ]; then
-    echo "$id gone" > "$out/$id.verdict"
-    return
-  fi
-  MUTANT_OLD=$old MUTANT_NEW=$new /usr/bin/python3 - "$copy/$file" "$line" <<'PY'
+  git ls-files -z --cached --others --exclude-standard | xargs -0 cp --parents -t "$copy" 2> /dev/null
+
+  # Take the row's line, or the line with its text nearest to it if edits above it moved it
+  if ! MUTANT_OLD=$old MUTANT_NEW=$new /usr/bin/python3 - "$copy/$file" "$line" <<'PY'
 import os, sys
 path, line = sys.argv[1], int(sys.argv[2])
-lines = open(path).read().split("\n")
 old, new = os.environ["MUTANT_OLD"], os.environ["MUTANT_NEW"]
+try:
+    lines = open(path).read().split("\n")
+except FileNotFoundError:
+    sys.exit(1)
+matches = [k for k, text in enumerate(lines) if text.strip() == old]
+if not matches:
+    sys.exit(1)
+line = min(matches, key=lambda k: abs(k - (line - 1))) + 1
 lines[line - 1] = lines[line - 1].replace(old, new)
 open(path, "w").write("\n".join(lines))
 PY
+  then
+    echo "$id gone" > "$out/$id.verdict"
+    return
+  fi
   # A run past the time limit is not a kill
   (cd "$copy" && timeout "$time_limit" make --no-print-directory "test-$test_name" 'SIMULATORS=$(PRIMARY_SIMULATOR)' \
     > mutant.log 2>&1)
@@ -47,11 +54,11 @@ PY
 }
 
 while IFS=$'\t' read -r id unit file line kind operator old new test_name; do
-  [ "$id" = "id" ] && continue
+  case $id in id | "#"*) continue ;; esac
   case "$units" in *" $unit "*) ;; *) continue ;; esac
   echo "mutant $id ($unit, $kind, $operator) against $test_name"
   run_one "$id" "$file" "$line" "$old" "$new" "$test_name" &
-  while [ "$(jobs -rp | wc -l)" -ge "$(nproc)" ]; do wait -n; done
+  while [ "$(jobs -rp | wc -l)" -ge "${MUTANT_JOBS:-$(nproc)}" ]; do wait -n; done
 done < "$table"
 wait
 
