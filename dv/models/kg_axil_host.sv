@@ -71,6 +71,16 @@ module kg_axil_host
     busy = 1'b1;
   endtask
 
+  // Drop every request at once, from a falling edge
+  task automatic abandon_now();
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    bready  = 1'b0;
+    rready  = 1'b0;
+    busy    = 1'b0;
+  endtask
+
   // Drop every request, for a reset of the core
   task automatic abandon();
     awvalid <= 1'b0;
@@ -80,54 +90,54 @@ module kg_axil_host
     rready  <= 1'b0;
   endtask
 
-  // Write a word; the slave's outputs are looked at mid-cycle, where they are stable, so the
-  // handshake is seen the same way by every simulator
+  // Drive and sample only at the falling edge. The slave's outputs are stable there and a value
+  // driven there is settled at the next rising edge, so no simulator can order the host against
+  // the slave's clocked logic differently. A ready seen high at a falling edge together with our
+  // valid means the transfer happens at the next rising edge.
   task automatic write_addr(int address, logic [31:0] data, output logic [1:0] resp, input logic [3:0] strobe = 4'hF);
     int waited = 0;
-    bit address_done = 1'b0;
-    bit data_done = 1'b0;
     acquire();
-    awvalid <= 1'b1;
-    awaddr  <= AXIL_ADDR_W'(address);
-    wvalid  <= 1'b1;
-    wdata   <= data;
-    wstrb   <= strobe;
-    bready  <= 1'b1;
+    @(negedge clk);
     resp = 2'bxx;
-    while (!(address_done && data_done)) begin
+    if (!rst_n) begin
+      busy = 1'b0;
+      return;
+    end
+    awvalid = 1'b1;
+    awaddr  = AXIL_ADDR_W'(address);
+    wvalid  = 1'b1;
+    wdata   = data;
+    wstrb   = strobe;
+    bready  = 1'b1;
+
+    // Hand over address and data
+    while (awvalid || wvalid) begin
       bit address_taken;
       bit data_taken;
-      @(negedge clk);
-      if (!rst_n) begin
-        abandon();
-        busy = 1'b0;
-        return;
-      end
       address_taken = awvalid && awready;
       data_taken = wvalid && wready;
-      @(posedge clk);
-      if (address_taken) begin
-        address_done = 1'b1;
-        awvalid <= 1'b0;
-      end
-      if (data_taken) begin
-        data_done = 1'b1;
-        wvalid <= 1'b0;
-      end
-      if (++waited > timeout_cycles) $fatal(1, "axil host: write to %h not accepted", address);
-    end
-    do begin
       @(negedge clk);
       if (!rst_n) begin
-        abandon();
-        busy = 1'b0;
+        abandon_now();
+        return;
+      end
+      if (address_taken) awvalid = 1'b0;
+      if (data_taken) wvalid = 1'b0;
+      if (++waited > timeout_cycles) $fatal(1, "axil host: write to %h not accepted", address);
+    end
+
+    // Wait for the response
+    while (!bvalid) begin
+      @(negedge clk);
+      if (!rst_n) begin
+        abandon_now();
         return;
       end
       if (++waited > timeout_cycles) $fatal(1, "axil host: no write response from %h", address);
-    end while (!bvalid);
+    end
     resp = bresp;
-    @(posedge clk);
-    bready <= 1'b0;
+    @(negedge clk);
+    bready = 1'b0;
     writes++;
     busy = 1'b0;
   endtask
@@ -135,35 +145,42 @@ module kg_axil_host
   task automatic read_addr(int address, output logic [31:0] data, output logic [1:0] resp);
     int waited = 0;
     acquire();
-    arvalid <= 1'b1;
-    araddr  <= AXIL_ADDR_W'(address);
-    rready  <= 1'b1;
+    @(negedge clk);
     data = 'x;
     resp = 2'bxx;
-    do begin
+    if (!rst_n) begin
+      busy = 1'b0;
+      return;
+    end
+    arvalid = 1'b1;
+    araddr  = AXIL_ADDR_W'(address);
+    rready  = 1'b1;
+
+    // Hand over the address
+    while (!arready) begin
       @(negedge clk);
       if (!rst_n) begin
-        abandon();
-        busy = 1'b0;
+        abandon_now();
         return;
       end
       if (++waited > timeout_cycles) $fatal(1, "axil host: read of %h not accepted", address);
-    end while (!arready);
-    @(posedge clk);
-    arvalid <= 1'b0;
-    do begin
+    end
+    @(negedge clk);
+    arvalid = 1'b0;
+
+    // Wait for the data
+    while (!rvalid) begin
       @(negedge clk);
       if (!rst_n) begin
-        abandon();
-        busy = 1'b0;
+        abandon_now();
         return;
       end
       if (++waited > timeout_cycles) $fatal(1, "axil host: no read data from %h", address);
-    end while (!rvalid);
+    end
     data = rdata;
     resp = rresp;
-    @(posedge clk);
-    rready <= 1'b0;
+    @(negedge clk);
+    rready = 1'b0;
     reads++;
     busy = 1'b0;
   endtask
