@@ -128,11 +128,12 @@ module kg_dma_writer
     end
   end
 
+  // Decode the ring by comparison, because the ring number has unused codes
   always_comb begin
-    head_take = '0;
-    wb_take   = '0;
-    if (can_issue && pick_entry) head_take[pick_ring] = 1'b1;
-    if (can_issue && pick_writeback) wb_take[pick_ring] = 1'b1;
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      head_take[ring] = can_issue && pick_entry && (pick_ring == RING_W'(ring));
+      wb_take[ring]   = can_issue && pick_writeback && (pick_ring == RING_W'(ring));
+    end
   end
 
   // Select the chosen ring's fields with a default, because the ring number has unused codes
@@ -274,8 +275,9 @@ module kg_dma_writer
 
   // Hand each response to its ring
   always_comb begin
-    resp_valid = '0;
-    if (resp_fire && track_valid) resp_valid[resp_tag.ring] = 1'b1;
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      resp_valid[ring] = resp_fire && track_valid && (resp_tag.ring == RING_W'(ring));
+    end
   end
   assign resp_writeback = resp_tag.writeback;
   assign resp_code = m_axi_bresp;
