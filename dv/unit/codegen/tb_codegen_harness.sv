@@ -9,13 +9,15 @@ module tb_codegen_harness
     parameter int    WATCHDOG  = 2_000_000
 );
 
-  logic clk;
+  logic clk = 1'b0;
   logic rst_n;
   logic store_ready;
   logic [NUM_FETCH-1:0] lane_idle;
   int cycle;
 
   kg_code_rd_if #(.NUM_CLIENTS(NUM_FETCH)) code_rd ();
+  kg_code_rd_if #(.NUM_CLIENTS(1)) acq_rd ();
+  kg_sec_rd_if sec_rd ();
 
   kg_codegen #(
       .NUM_CLIENTS(NUM_FETCH)
@@ -23,93 +25,40 @@ module tb_codegen_harness
       .clk    (clk),
       .rst_n  (rst_n),
       .code_rd(code_rd),
+      .acq_rd (acq_rd),
+      .sec_rd (sec_rd),
       .ready  (store_ready)
   );
 
-  for (genvar lane = 0; lane < NUM_FETCH; lane++) begin : g_lane
-    logic                             load_valid;
-    slot_t                            load_slot;
-    logic            [CHIP_IDX_W-1:0] load_chip;
-    logic            [ SEC_IDX_W-1:0] load_sec_idx;
-    primary_code_t                    load_data_code;
-    primary_code_t                    load_pilot_code;
-    secondary_code_t                  load_sec_code;
-    logic                             load_ready;
-    logic                             look_valid;
-    slot_t                            look_slot;
-    logic            [CHIP_IDX_W-1:0] look_chip;
-    logic            [ SEC_IDX_W-1:0] look_sec_idx;
-    logic                             chip_valid;
-    logic            [           2:0] data_chips;
-    logic            [           2:0] pilot_chips;
-    logic                             sec_chip;
-    logic                             chips_ok;
+  // Keep the replica port asking on every cycle, the worst case for the lanes
+  tb_codegen_side_clients #(
+      .TEST_NAME(TEST_NAME)
+  ) u_side (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .acq_rd(acq_rd),
+      .sec_rd(sec_rd)
+  );
 
-    kg_code_fetch u_fetch (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .rd_req         (code_rd.req[lane]),
-        .rd_store       (code_rd.store[lane]),
-        .rd_addr        (code_rd.addr[lane]),
-        .rd_gnt         (code_rd.gnt[lane]),
-        .rd_rvalid      (code_rd.rvalid[lane]),
-        .rd_data        (code_rd.rdata),
-        .store_ready    (code_rd.ready),
-        .load_valid     (load_valid),
-        .load_slot      (load_slot),
-        .load_chip      (load_chip),
-        .load_sec_idx   (load_sec_idx),
-        .load_data_code (load_data_code),
-        .load_pilot_code(load_pilot_code),
-        .load_sec_code  (load_sec_code),
-        .load_ready     (load_ready),
-        .look_valid     (look_valid),
-        .look_slot      (look_slot),
-        .look_chip      (look_chip),
-        .look_sec_idx   (look_sec_idx),
-        .chip_valid     (chip_valid),
-        .data_chips     (data_chips),
-        .pilot_chips    (pilot_chips),
-        .sec_chip       (sec_chip),
-        .chips_ok       (chips_ok)
-    );
+  tb_codegen_lanes #(
+      .NUM_FETCH(NUM_FETCH)
+  ) u_lanes (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .code_rd  (code_rd),
+      .lane_idle(lane_idle)
+  );
 
-    tb_codegen_lane #(
-        .LANE(lane)
-    ) u_lane (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .load_valid     (load_valid),
-        .load_slot      (load_slot),
-        .load_chip      (load_chip),
-        .load_sec_idx   (load_sec_idx),
-        .load_data_code (load_data_code),
-        .load_pilot_code(load_pilot_code),
-        .load_sec_code  (load_sec_code),
-        .load_ready     (load_ready),
-        .look_valid     (look_valid),
-        .look_slot      (look_slot),
-        .look_chip      (look_chip),
-        .look_sec_idx   (look_sec_idx),
-        .chip_valid     (chip_valid),
-        .data_chips     (data_chips),
-        .pilot_chips    (pilot_chips),
-        .sec_chip       (sec_chip),
-        .chips_ok       (chips_ok),
-        .idle           (lane_idle[lane])
-    );
-  end
-
-  // Clock and reset
+  // Clock and reset, only under the test named by +test, because every test has its own harness
   initial begin
     clk = 1'b0;
-    forever #5 clk = ~clk;
+    if (kg_tb_test_pkg::picked(TEST_NAME)) forever #5 clk = ~clk;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
 
   // Run until every job has been checked
-  initial begin
+  initial if (kg_tb_test_pkg::picked(TEST_NAME)) begin
     int total;
     int last_report;
     cycle = 0;
@@ -136,6 +85,7 @@ module tb_codegen_harness
       $error("%s: %0d jobs done, %0d expected", TEST_NAME, jobs_done, total);
     end
     $display("%s: %0d lookups with chips_ok low were allowed", TEST_NAME, lookups_skipped);
+    u_side.report();
     $display("%s: %0d passed, %0d failed", TEST_NAME, checks_passed, checks_failed);
     $finish;
   end

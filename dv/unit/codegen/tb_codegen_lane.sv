@@ -35,19 +35,6 @@ module tb_codegen_lane
   localparam int NUM_SLOTS = kg_build_pkg::CHANNELS_PER_LANE;
   localparam int CPS = kg_build_pkg::CYCLES_PER_SAMPLE;
 
-  typedef struct {
-    int issued;
-    int slot;
-    int job_id;
-    int chip;
-    int sec;
-    logic [2:0] data;
-    logic [2:0] pilot;
-    bit sec_value;
-    bit must_ok;
-    bit check_sec;
-  } expect_t;
-
   job_t slot_job[NUM_SLOTS];
   bit slot_busy[NUM_SLOTS];
   bit slot_reserved[NUM_SLOTS];
@@ -60,7 +47,7 @@ module tb_codegen_lane
   job_t load_job;
   bit ready_seen;
   int cycle;
-  expect_t expected[$];
+  lookup_expect_t expected[$];
 
   initial begin
     load_valid = 1'b0;
@@ -94,7 +81,7 @@ module tb_codegen_lane
 
   // Check results of lookups made two cycles ago
   task automatic check_result();
-    expect_t item;
+    lookup_expect_t item;
     if (!chip_valid) begin
       if (expected.size() > 0 && expected[0].issued + 2 < cycle) begin
         fail($sformatf("no result for lookup of slot %0d at cycle %0d", expected[0].slot, expected[0].issued));
@@ -195,7 +182,7 @@ module tb_codegen_lane
     int chip;
     int sec;
     job_t job;
-    expect_t item;
+    lookup_expect_t item;
     look_valid = 1'b0;
     slot = (cycle + 1) % CPS;
     if (slot >= NUM_SLOTS || !slot_busy[slot]) return;

@@ -1,17 +1,17 @@
+BENCHES += dma
+dma_FILES := dv/unit/dma/dma.f
+dma_TOP := tb_dma
+dma_BUILDS := survey lite
+dma_RANDOM_INIT := kg_dma
+
 TESTS += dma_rings
-dma_rings_FILES := dv/unit/dma/dma_rings.f
-dma_rings_TOP := tb_dma_rings
-dma_rings_BUILDS := survey lite
-dma_rings_SEEDS := amber
+dma_rings_BENCH := dma
+dma_rings_SEEDS := amber birch
 
 TESTS += dma_raw
-dma_raw_FILES := dv/unit/dma/dma_raw.f
-dma_raw_TOP := tb_dma_raw
-dma_raw_BUILDS := survey lite
-dma_raw_SEEDS := amber
+dma_raw_BENCH := dma
+dma_raw_SEEDS := amber birch
 
 TESTS += dma_reset
-dma_reset_FILES := dv/unit/dma/dma_reset.f
-dma_reset_TOP := tb_dma_reset
-dma_reset_BUILDS := survey lite
-dma_reset_SEEDS := amber
+dma_reset_BENCH := dma
+dma_reset_SEEDS := amber birch

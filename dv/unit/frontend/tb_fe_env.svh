@@ -440,6 +440,7 @@ end
 bit         model_enable;
 chain_model models[NA];
 fe_cfg_t    cfg_applied[NA];
+fe_cfg_t    blank_applied[NA];
 bit         decim_expected;
 int         model_decim_i[NA];
 int         model_decim_q[NA];
@@ -450,6 +451,7 @@ function automatic void reset_models();
     if (models[a] == null) models[a] = new();
     models[a].reset();
     cfg_applied[a] = fe_cfg[a];
+    blank_applied[a] = fe_cfg[a];
   end
   decim_expected = 1'b0;
 endfunction
@@ -461,7 +463,15 @@ function automatic void model_slot(input slot_record_t record);
     check(int'(ant_gain[a]) == models[a].gain_out(fe_cfg[a]),
           $sformatf("n %0d antenna %0d: gain %0d, model %0d", record.n, a, ant_gain[a],
                     models[a].gain_out(fe_cfg[a])));
-    models[a].step(record.raw_code[a], record.present[a], record.n, cfg_applied[a]);
+    // Blanking settings in force at the previous slot start apply to this sample
+    begin
+      fe_cfg_t cfg_used;
+      cfg_used = cfg_applied[a];
+      cfg_used.blank_enable = blank_applied[a].blank_enable;
+      cfg_used.blank_threshold = blank_applied[a].blank_threshold;
+      models[a].step(record.raw_code[a], record.present[a], record.n, cfg_used);
+      blank_applied[a] = fe_cfg[a];
+    end
     check(record.sample_i[a] == models[a].out_i && record.sample_q[a] == models[a].out_q,
           $sformatf("n %0d antenna %0d: sample (%0d, %0d), model (%0d, %0d)", record.n, a, record.sample_i[a],
                     record.sample_q[a], models[a].out_i, models[a].out_q));

@@ -112,12 +112,24 @@ kg_lane_array dut (
 
 logic codegen_ready;
 
+// Leave the acquisition and synchronizer ports of the code generator idle
+kg_code_rd_if #(.NUM_CLIENTS(1)) acq_rd ();
+kg_sec_rd_if sec_rd ();
+
+assign acq_rd.req = '0;
+assign acq_rd.store = STORE_PRIMARY;
+assign acq_rd.addr = '0;
+assign sec_rd.en = 1'b0;
+assign sec_rd.addr = '0;
+
 kg_codegen #(
     .NUM_CLIENTS(NUM_LANES)
 ) u_codegen (
     .clk    (clk),
     .rst_n  (rst_n),
     .code_rd(code_rd),
+    .acq_rd (acq_rd),
+    .sec_rd (sec_rd),
     .ready  (codegen_ready)
 );
 

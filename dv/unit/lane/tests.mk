@@ -1,37 +1,30 @@
+BENCHES += lane
+lane_FILES := dv/unit/lane/lane.f
+lane_TOP := tb_lane
+lane_BUILDS := survey lite
+lane_RANDOM_INIT := kg_lane_array kg_codegen
+
 TESTS += lane_taps
-lane_taps_FILES := dv/unit/lane/lane_taps.f
-lane_taps_TOP := tb_lane_taps
-lane_taps_BUILDS := survey lite
-lane_taps_SEEDS := amber
+lane_taps_BENCH := lane
+lane_taps_SEEDS := amber birch
 
 TESTS += lane_nco_sum
-lane_nco_sum_FILES := dv/unit/lane/lane_nco_sum.f
-lane_nco_sum_TOP := tb_lane_nco_sum
-lane_nco_sum_BUILDS := survey lite
-lane_nco_sum_SEEDS := amber
+lane_nco_sum_BENCH := lane
+lane_nco_sum_SEEDS := amber birch
 
 TESTS += lane_full_scale
-lane_full_scale_FILES := dv/unit/lane/lane_full_scale.f
-lane_full_scale_TOP := tb_lane_full_scale
-lane_full_scale_BUILDS := survey lite
+lane_full_scale_BENCH := lane
 lane_full_scale_SEEDS := amber
 lane_full_scale_LONG := 1
 
 TESTS += lane_dump_order
-lane_dump_order_FILES := dv/unit/lane/lane_dump_order.f
-lane_dump_order_TOP := tb_lane_dump_order
-lane_dump_order_BUILDS := survey lite
-lane_dump_order_SEEDS := amber
+lane_dump_order_BENCH := lane
+lane_dump_order_SEEDS := amber birch
 
 TESTS += lane_updates
-lane_updates_FILES := dv/unit/lane/lane_updates.f
-lane_updates_TOP := tb_lane_updates
-lane_updates_BUILDS := survey lite
-lane_updates_SEEDS := amber
+lane_updates_BENCH := lane
+lane_updates_SEEDS := amber birch
 
 TESTS += lane_capture_epoch
-lane_capture_epoch_FILES := dv/unit/lane/lane_capture_epoch.f
-lane_capture_epoch_TOP := tb_lane_capture_epoch
-lane_capture_epoch_BUILDS := survey lite
-lane_capture_epoch_SEEDS := amber
-
+lane_capture_epoch_BENCH := lane
+lane_capture_epoch_SEEDS := amber birch

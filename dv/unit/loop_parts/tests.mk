@@ -1,17 +1,17 @@
+BENCHES += loop_parts
+loop_parts_FILES := dv/unit/loop_parts/loop_parts.f
+loop_parts_TOP := tb_loop_parts
+loop_parts_BUILDS := survey lite
+loop_parts_RANDOM_INIT := kg_loop_cordic kg_loop_divider kg_loop_log2
+
 TESTS += loop_cordic
-loop_cordic_FILES := dv/unit/loop_parts/loop_cordic.f
-loop_cordic_TOP := tb_loop_cordic
-loop_cordic_BUILDS := survey lite
-loop_cordic_SEEDS := amber
+loop_cordic_BENCH := loop_parts
+loop_cordic_SEEDS := amber birch
 
 TESTS += loop_divider
-loop_divider_FILES := dv/unit/loop_parts/loop_divider.f
-loop_divider_TOP := tb_loop_divider
-loop_divider_BUILDS := survey lite
-loop_divider_SEEDS := amber
+loop_divider_BENCH := loop_parts
+loop_divider_SEEDS := amber birch
 
 TESTS += loop_log2
-loop_log2_FILES := dv/unit/loop_parts/loop_log2.f
-loop_log2_TOP := tb_loop_log2
-loop_log2_BUILDS := survey lite
-loop_log2_SEEDS := amber
+loop_log2_BENCH := loop_parts
+loop_log2_SEEDS := amber birch

@@ -1,5 +1,9 @@
+BENCHES += meas
+meas_FILES := dv/unit/meas/meas.f
+meas_TOP := tb_meas
+meas_BUILDS := survey lite
+meas_RANDOM_INIT := kg_meas_latch
+
 TESTS += meas_latch
-meas_latch_FILES := dv/unit/meas/meas_latch.f
-meas_latch_TOP := tb_meas_latch
-meas_latch_BUILDS := survey lite
-meas_latch_SEEDS := amber
+meas_latch_BENCH := meas
+meas_latch_SEEDS := amber birch

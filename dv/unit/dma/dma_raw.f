@@ -1,5 +1,0 @@
--f rtl/dma/kg_dma.f
--f rtl/chk/kg_dma_chk.f
-dv/unit/dma/tb_dma_axi_mem.sv
-dv/unit/dma/tb_dma_harness.sv
-dv/unit/dma/tb_dma_raw.sv

@@ -1,0 +1,241 @@
+// Raw capture blocks from both sample sources
+
+if (1) begin : dma_raw
+  bit selected = kg_tb_test_pkg::picked("dma_raw");
+
+  localparam int WATCHDOG_CYCLES = 600_000;
+  localparam longint RAW_BASE = 64'h30_0000_0000;
+  localparam int RAW_SIZE = 8;
+  localparam int DECIM_W = 4;
+
+  string seed_name;
+  int unsigned seed;
+  int read_index;
+  longint expected_seq;
+
+  // Stop a hung run
+  initial if (selected) begin
+    repeat (WATCHDOG_CYCLES) @(posedge h.clk);
+    $fatal(1, "dma_raw: watchdog after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  function automatic int bits_of(raw_source_e source);
+    return (source == RAW_SOURCE_DECIM) ? DECIM_W : RAW_SAMPLE_W;
+  endfunction
+
+  function automatic int step_of(raw_source_e source);
+    return (source == RAW_SOURCE_DECIM) ? DECIMATION : 1;
+  endfunction
+
+  function automatic int per_block(raw_source_e source);
+    return RAW_PAYLOAD_BYTES * 8 / bits_of(source);
+  endfunction
+
+  // Wait for a block and take it from the ring
+  task automatic take_block(output entry_t block);
+    int waited = 0;
+    while (int'(h.ring_status[RING_RAW].write_index) == read_index && waited < 20000) begin
+      @(posedge h.clk);
+      waited++;
+    end
+    h.check(waited < 20000, "no raw block arrived");
+    block = h.mem.read_entry(h.entry_addr(RING_RAW, read_index));
+    read_index = (read_index + 1) % RAW_SIZE;
+    h.ring_cfg[RING_RAW].read_index <= RING_INDEX_W'(read_index);
+  endtask
+
+  // Compare a block with the samples the sources sent
+  task automatic check_block(entry_t block, longint first, int count, raw_source_e source, int antenna, string name);
+    logic [RAW_PAYLOAD_BYTES*8-1:0] payload;
+    longint sample;
+    int width;
+    int used_bits;
+    width   = bits_of(source);
+    payload = block[511:128];
+    sample  = longint'({block[111:96], block[95:64]});
+    h.check(block[7:0] == ENTRY_TYPE_RAW, $sformatf("%s: entry type %h", name, block[7:0]));
+    h.check(int'(block[15:8]) == antenna, $sformatf("%s: antenna %0d", name, block[15:8]));
+    h.check(block[23:16] == 8'(source), $sformatf("%s: source %0d", name, block[23:16]));
+    h.check(int'(block[31:24]) == (count * width + 7) / 8, $sformatf(
+            "%s: valid_bytes %0d for %0d samples", name, block[31:24], count));
+    h.check(longint'(block[63:32]) == expected_seq, $sformatf("%s: seq %0d, want %0d", name, block[63:32], expected_seq
+            ));
+    h.check(block[127:112] == '0, $sformatf("%s: reserved bits", name));
+    h.check(sample == first, $sformatf("%s: first sample %0d, want %0d", name, sample, first));
+    expected_seq++;
+    for (int k = 0; k < count; k++) begin
+      longint n;
+      logic [7:0] want;
+      n = first + longint'(k) * step_of(source);
+      if (source == RAW_SOURCE_DECIM) want = 8'(h.decim_history[n][antenna]);
+      else want = 8'(h.raw_history[n][antenna]);
+      for (int b = 0; b < width; b++) begin
+        if (payload[k*width+b] != want[b]) begin
+          h.check(0, $sformatf("%s: sample %0d (n %0d) bit %0d", name, k, n, b));
+          break;
+        end
+      end
+    end
+    used_bits = count * width;
+    for (int b = used_bits; b < RAW_PAYLOAD_BYTES * 8; b++) begin
+      if (payload[b] != 1'b0) begin
+        h.check(0, $sformatf("%s: unused payload bit %0d set", name, b));
+        break;
+      end
+    end
+    h.checks++;
+  endtask
+
+  // Next sample of a source at or after a sample number
+  function automatic longint first_at(longint start, raw_source_e source);
+    if (source == RAW_SOURCE_FIFO) return start;
+
+    // Search one decimation step only, so a missing sample fails a check instead of looping in zero time
+    for (longint n = start; n < start + DECIMATION; n++) begin
+      if (h.decim_history.exists(n)) return n;
+    end
+    h.check(0, $sformatf("no decimated sample within %0d samples of %0d", DECIMATION, start));
+    return start;
+  endfunction
+
+  task automatic arm(raw_source_e source, int antenna, longint start, int length, bit continuous);
+    h.raw_cfg.source <= source;
+    h.raw_cfg.antenna <= ANTENNA_W'(antenna);
+    h.raw_cfg.start_sample <= sample_n_t'(start);
+    h.raw_cfg.length_blocks <= length;
+    h.raw_cfg.continuous <= continuous;
+    h.raw_cfg.arm <= 1'b1;
+    @(posedge h.clk);
+  endtask
+
+  task automatic disarm();
+    h.raw_cfg.arm <= 1'b0;
+    repeat (3) @(posedge h.clk);
+  endtask
+
+  // Counted capture from a future start sample
+  task automatic counted(raw_source_e source, int antenna, int blocks);
+    longint start;
+    longint first;
+    entry_t block;
+    int captured_antenna;
+    string name;
+    name = $sformatf("counted %s", source.name());
+    captured_antenna = (NUM_ANTENNAS > 1) ? antenna : 0;
+    start = longint'(h.sample_now) + 37;
+    $display("dma_raw: %s, antenna %0d, start %0d, %0d blocks", name, antenna, start, blocks);
+    arm(source, antenna, start, blocks, 1'b0);
+    repeat (3) @(posedge h.clk);
+    h.check(h.raw_status.busy, "busy not set");
+    for (int b = 0; b < blocks; b++) begin
+      take_block(block);
+      if (b == 0) first = first_at(start, source);
+      check_block(block, first + longint'(b) * per_block(source) * step_of(source), per_block(source), source,
+                  captured_antenna, $sformatf("%s block %0d", name, b));
+    end
+    repeat (20) @(posedge h.clk);
+    h.check(!h.raw_status.busy, "busy after the last block");
+    h.check(h.raw_status.blocks_done == 32'(blocks), $sformatf("blocks_done %0d", h.raw_status.blocks_done));
+    h.check(int'(h.ring_status[RING_RAW].write_index) == read_index, "extra block written");
+    disarm();
+  endtask
+
+  // Continuous capture from the past, stopped inside a block
+  task automatic continuous_stop(raw_source_e source, int antenna, int extra_samples);
+    longint armed_at;
+    longint first;
+    entry_t block;
+    int captured_antenna;
+    string name;
+    name = $sformatf("continuous %s", source.name());
+    captured_antenna = (NUM_ANTENNAS > 1) ? antenna : 0;
+    armed_at = longint'(h.sample_now);
+    $display("dma_raw: %s, start in the past, stop after 2 blocks and %0d samples", name, extra_samples);
+    arm(source, antenna, 5, 0, 1'b1);
+
+    // Clear arm a few samples into the third block
+    wait (h.raw_status.blocks_done == 2);
+    repeat (extra_samples * step_of(source) * CYCLES_PER_SAMPLE + 3) @(posedge h.clk);
+    h.raw_cfg.arm <= 1'b0;
+
+    for (int b = 0; b < 2; b++) begin
+      take_block(block);
+      if (b == 0) begin
+        first = longint'({block[111:96], block[95:64]});
+        h.check(first > armed_at && first <= armed_at + 2 * step_of(source) + 1, $sformatf(
+                "%s: first sample %0d after arm at %0d", name, first, armed_at));
+        h.check(first == first_at(first, source), $sformatf("%s: first sample not a source sample", name));
+      end
+      check_block(block, first + longint'(b) * per_block(source) * step_of(source), per_block(source), source,
+                  captured_antenna, $sformatf("%s block %0d", name, b));
+    end
+    if (extra_samples > 0) begin
+      take_block(block);
+      check_block(block, first + 2 * longint'(per_block(source)) * step_of(source), extra_samples, source,
+                  captured_antenna, $sformatf("%s last block", name));
+    end
+    repeat (20) @(posedge h.clk);
+    h.check(!h.raw_status.busy, "busy after stop");
+    h.check(h.raw_status.blocks_done == ((extra_samples > 0) ? 3 : 2), "blocks_done after stop");
+    h.check(int'(h.ring_status[RING_RAW].write_index) == read_index, "extra block after stop");
+  endtask
+
+  initial if (selected) begin
+    entry_t block;
+    if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "amber";
+    seed = h.seed_of(seed_name);
+    void'($urandom(seed));
+    $display("dma_raw: build %s, seed %s (%0d)", BUILD_NAME, seed_name, seed);
+
+    h.reset_for(5);
+    h.setup_ring(RING_RAW, RAW_BASE, RAW_SIZE, 1'b0, 0);
+    h.enable_ring(RING_RAW, 1'b1);
+    h.mem.w_half_mode = 1;
+    read_index = 0;
+    expected_seq = 0;
+    h.samples_on = 1'b1;
+    repeat (100 * CYCLES_PER_SAMPLE) @(posedge h.clk);
+
+    counted(RAW_SOURCE_FIFO, 1, 3);
+    counted(RAW_SOURCE_DECIM, 0, 2);
+    counted(RAW_SOURCE_DECIM, 1, 1);
+    continuous_stop(RAW_SOURCE_FIFO, 0, 5);
+    disarm();
+    continuous_stop(RAW_SOURCE_DECIM, 1, 3);
+    disarm();
+    continuous_stop(RAW_SOURCE_FIFO, 1, 0);
+    disarm();
+
+    // A zero length captures nothing
+    $display("dma_raw: zero length");
+    arm(RAW_SOURCE_FIFO, 0, 0, 0, 1'b0);
+    repeat (200 * CYCLES_PER_SAMPLE) @(posedge h.clk);
+    h.check(!h.raw_status.busy && int'(h.ring_status[RING_RAW].write_index) == read_index, "zero length made a block");
+    disarm();
+
+    // Clearing arm before the start sample writes nothing
+    $display("dma_raw: stop before the start sample");
+    arm(RAW_SOURCE_FIFO, 0, longint'(h.sample_now) + 1000, 2, 1'b0);
+    repeat (100 * CYCLES_PER_SAMPLE) @(posedge h.clk);
+    h.check(h.raw_status.busy, "waiting capture not busy");
+    disarm();
+    repeat (500 * CYCLES_PER_SAMPLE) @(posedge h.clk);
+    h.check(!h.raw_status.busy && int'(h.ring_status[RING_RAW].write_index) == read_index,
+            "stopped capture made a block");
+
+    // A held arm does not start a second capture
+    $display("dma_raw: held arm");
+    arm(RAW_SOURCE_FIFO, 0, longint'(h.sample_now) + 10, 1, 1'b0);
+    take_block(block);
+    check_block(block, longint'({block[111:96], block[95:64]}), per_block(RAW_SOURCE_FIFO), RAW_SOURCE_FIFO, 0,
+                "held arm block");
+    repeat (3 * RAW_PAYLOAD_BYTES * 8 / RAW_SAMPLE_W * CYCLES_PER_SAMPLE) @(posedge h.clk);
+    h.check(int'(h.ring_status[RING_RAW].write_index) == read_index, "held arm restarted the capture");
+    disarm();
+
+    h.check(h.ring_status[RING_RAW].drop_count == 0, "raw ring dropped blocks");
+    h.check(h.mem.errors == 0, "memory model protocol errors");
+    $display("dma_raw: %0d passed, %0d failed", h.checks - h.errors, h.errors + h.mem.errors);
+    $finish;
+  end
+end

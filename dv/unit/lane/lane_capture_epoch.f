@@ -1,6 +1,0 @@
-+incdir+dv/unit/lane
--f rtl/codegen/kg_codegen.f
--f rtl/lane/kg_lane.f
--f rtl/chk/kg_codegen_chk.f
--f rtl/chk/kg_lane_chk.f
-dv/unit/lane/tb_lane_capture_epoch.sv

@@ -1,2 +1,0 @@
--f rtl/loop/kg_loop.f
-dv/unit/loop_parts/tb_loop_cordic.sv
