@@ -34,8 +34,10 @@ module kg_loop_tb_env;
     bit                   got_update;
     loop_update_t         update;
     longint               update_cycle;
+    longint               update_apply;
     bit                   got_record;
     track_record_t        record;
+    entry_t               raw_record;
     bit                   live;
     bit                   expect_stale;
   } dump_entry_t;
@@ -43,9 +45,17 @@ module kg_loop_tb_env;
   // Item in engine acceptance order, per channel
   typedef struct {
     bit             is_command;
+    bit             is_sync;
     loop_cmd_t      command;
+    sync_result_t   result;
     longint sample;
   } model_op_t;
+
+  // Request held by the behavioural synchronizer
+  typedef struct {
+    sync_req_t request;
+    longint    ready_cycle;
+  } sync_job_t;
 
   // Loop update held by the lane model
   typedef struct {
@@ -68,9 +78,12 @@ module kg_loop_tb_env;
   kg_update_if #(.T(loop_update_t)) loop_update ();
   kg_stream_if #(.T(entry_t)) track_records ();
   kg_stream_if #(.T(loss_event_t)) loss_events ();
+  kg_stream_if #(.T(sync_req_t)) sync_reqs ();
+  kg_stream_if #(.T(sync_result_t)) sync_results ();
   loop_global_cfg_t cfg;
   loop_status_t status;
   logic loss_event_pulse;
+  logic sync_event;
 
   kg_loop_engine dut (
       .clk(clk),
@@ -82,9 +95,12 @@ module kg_loop_tb_env;
       .loop_update(loop_update),
       .track_records(track_records),
       .loss_events(loss_events),
+      .sync_reqs(sync_reqs),
+      .sync_results(sync_results),
       .cfg(cfg),
       .status(status),
-      .loss_event_pulse(loss_event_pulse)
+      .loss_event_pulse(loss_event_pulse),
+      .sync_event(sync_event)
   );
 
   // Test bookkeeping
@@ -138,6 +154,94 @@ module kg_loop_tb_env;
   int cn0_worst = 0;
   int pll_disc_worst = 0;
   int dll_disc_worst = 0;
+
+  // Behavioural synchronizer and its bookkeeping
+  sync_job_t sync_jobs[$];
+  sync_result_t sync_out[$];
+  sync_req_t expected_requests[NUM_CHANNELS][$];
+  sync_req_t seen_requests[NUM_CHANNELS][$];
+  loss_event_t expected_loss_events[NUM_CHANNELS][$];
+  loss_event_t seen_loss_events[NUM_CHANNELS][$];
+  sync_result_t sync_log[$];
+  int sync_latency = 2000;
+  bit sync_hold = 1'b0;
+  int sync_ready_percent = 100;
+  int sync_requests_total = 0;
+  int sync_found_total = 0;
+  int sync_failed_total = 0;
+  int sync_stale_total = 0;
+  int sync_event_count = 0;
+  real coherent_i[NUM_CHANNELS];
+  real coherent_q[NUM_CHANNELS];
+  int coherent_checks = 0;
+  int coherent_worst = 0;
+  int stream_records = 0;
+
+  // Secondary code parameters named in an INIT, per channel
+  function automatic secondary_code_t code_of(int ch);
+    secondary_code_t code;
+    code.w = SECONDARY_W_W'(ch + 1);
+    code.p = SECONDARY_P_W'(3 * ch + 7);
+    return code;
+  endfunction
+
+  // Agreement of a sign vector with the channel's code at one offset and polarity
+  function automatic int agreement(sync_req_t request, int offset, bit invert);
+    int ch = int'(request.channel);
+    int score = 0;
+    for (int i = 0; i < int'(request.count); i++) begin
+      automatic int index = (int'(request.start_idx) + i + offset) % SECONDARY_LEN;
+      automatic bit positive = !channel[ch].secondary[index];
+      if ((request.signs[i] == positive) != invert) score++;
+    end
+    return score;
+  endfunction
+
+  // Best and runner-up over every cyclic offset and both polarities
+  function automatic sync_result_t search(sync_req_t request);
+    sync_result_t result = '0;
+    int best = -1;
+    int second = -1;
+    int score;
+    result.channel = request.channel;
+    result.gen = request.gen;
+    for (int offset = 0; offset < SECONDARY_LEN; offset++) begin
+      for (int invert = 0; invert < 2; invert++) begin
+        score = agreement(request, offset, invert[0]);
+        if (score > best) begin
+          second = best;
+          best = score;
+          result.offset = SEC_IDX_W'(offset);
+          result.polarity = invert[0];
+        end else if (score > second) begin
+          second = score;
+        end
+      end
+    end
+    result.best_score = SYNC_COUNT_W'(best);
+    result.second_score = SYNC_COUNT_W'(second);
+    result.found = best >= int'(cfg.sync_threshold) && best - second >= int'(cfg.sync_margin);
+    return result;
+  endfunction
+
+  // Compare what the engine sent with what the reference expects, oldest first
+  function automatic void match_requests(int ch);
+    while (expected_requests[ch].size() != 0 && seen_requests[ch].size() != 0) begin
+      check(seen_requests[ch][0] == expected_requests[ch][0], $sformatf(
+            "channel %0d sync request %p, expected %p", ch, seen_requests[ch][0], expected_requests[ch][0]));
+      void'(seen_requests[ch].pop_front());
+      void'(expected_requests[ch].pop_front());
+    end
+  endfunction
+
+  function automatic void match_losses(int ch);
+    while (expected_loss_events[ch].size() != 0 && seen_loss_events[ch].size() != 0) begin
+      check(seen_loss_events[ch][0] == expected_loss_events[ch][0], $sformatf(
+            "channel %0d loss event %p, expected %p", ch, seen_loss_events[ch][0], expected_loss_events[ch][0]));
+      void'(seen_loss_events[ch].pop_front());
+      void'(expected_loss_events[ch].pop_front());
+    end
+  endfunction
 
   // Stream queues
   dump_event_t event_queue[$];
@@ -239,6 +343,14 @@ module kg_loop_tb_env;
     first_slot = 1'b1;
     tap_amplitude_scale = 1.0;
     cfg.apply_delay = 16'(DEFAULT_APPLY_DELAY);
+    cfg.sync_enable = 1'b0;
+    cfg.sync_signs = 8'd64;
+    cfg.sync_threshold = 8'd56;
+    cfg.sync_margin = 8'd16;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      coherent_i[ch] = 0.0;
+      coherent_q[ch] = 0.0;
+    end
   endtask
 
   // Reset and timeline start
@@ -429,7 +541,8 @@ module kg_loop_tb_env;
     record = track_record_t'(data);
     ch = int'(record.channel);
     records_total++;
-    check(record.entry_type == ENTRY_TYPE_TRACK, $sformatf("record entry type %0h", record.entry_type));
+    check(record.entry_type == ENTRY_TYPE_TRACK || record.entry_type == ENTRY_TYPE_DUMP, $sformatf(
+          "record entry type %0h", record.entry_type));
     if (ch >= NUM_CHANNELS) begin
       check(1'b0, $sformatf("record for channel %0d", ch));
       return;
@@ -447,6 +560,7 @@ module kg_loop_tb_env;
               ));
         pending[ch][i].got_record = 1'b1;
         pending[ch][i].record = record;
+        pending[ch][i].raw_record = data;
         if (record.flags[FLAG_DISCARDED]) discards_total++;
         advance_model(ch);
         return;
@@ -462,14 +576,28 @@ module kg_loop_tb_env;
     longint dump_sample = apply - longint'(cfg.apply_delay);
     longint latency;
     longint last_on_time;
+    int target;
     updates_total++;
     if (int'(loop_update.slot) >= CHANNELS_PER_LANE || ch >= NUM_CHANNELS) begin
       check(1'b0, $sformatf("update for lane %0d slot %0d", loop_update.lane, loop_update.slot));
       return;
     end
+    // Host rates can name a later apply sample, so fall back to the oldest dump of the generation
+    target = -1;
     foreach (pending[ch][i]) begin
-      if (!pending[ch][i].got_update && pending[ch][i].sample == dump_sample && pending[ch][i].gen == loop_update.gen)
-      begin
+      if (target < 0 && !pending[ch][i].got_update && pending[ch][i].gen == loop_update.gen &&
+          pending[ch][i].sample == dump_sample)
+        target = i;
+    end
+    foreach (pending[ch][i]) begin
+      if (target < 0 && !pending[ch][i].got_update && pending[ch][i].gen == loop_update.gen && reference_live_guess(
+              ch, i
+          ))
+        target = i;
+    end
+    foreach (pending[ch][i]) begin
+      if (i == target) begin
+        dump_sample = pending[ch][i].sample;
         check(dump_sample > last_update_sample[ch], $sformatf(
               "channel %0d update for sample %0d out of order", ch, dump_sample));
         last_update_sample[ch] = dump_sample;
@@ -477,6 +605,7 @@ module kg_loop_tb_env;
         if (latency > max_latency_cycles) max_latency_cycles = latency;
         pending[ch][i].got_update = 1'b1;
         pending[ch][i].update = loop_update.payload;
+        pending[ch][i].update_apply = apply;
         pending[ch][i].update_cycle = arrival_cycle;
 
         // Lane pending register; cycle k of the apply slot is the last on-time cycle
@@ -500,6 +629,12 @@ module kg_loop_tb_env;
     end
     check(1'b0, $sformatf("channel %0d update gen %0d apply %0d matches no outstanding dump", ch, loop_update.gen, apply
           ));
+  endfunction
+
+  // A dump can take an update unless it is already known to be stale
+  function automatic bit reference_live_guess(int ch, int index);
+    return !(pending[ch][index].got_record && pending[ch][index].record.flags[FLAG_DISCARDED] &&
+             pending[ch][index].record.entry_type == ENTRY_TYPE_TRACK);
   endfunction
 
   // Floating-point discriminators of the taps
@@ -580,6 +715,11 @@ module kg_loop_tb_env;
       return;
     end
 
+    if (reference[ch].cfg.stream_mode) begin
+      check_stream_dump(ch, entry);
+      return;
+    end
+
     // Discriminators against floating point
     check(!record.flags[FLAG_DISCARDED], $sformatf("channel %0d live dump at sample %0d marked discarded", ch, sample));
     pll_float = float_pll_disc(prompt);
@@ -600,6 +740,17 @@ module kg_loop_tb_env;
     check(cn0_error <= cn0_tolerance, $sformatf(
           "channel %0d cn0 %0d, model %0d at sample %0d", ch, record.cn0, cn0_model, sample));
 
+    // Coherent pilot sum of the testbench, restarted where the reference starts an interval
+    if (reference[ch].sync_state == SYNC_DONE) begin
+      automatic real sign = entry.sec_chip ? -1.0 : 1.0;
+      if (reference[ch].coherent_count == 0) begin
+        coherent_i[ch] = 0.0;
+        coherent_q[ch] = 0.0;
+      end
+      coherent_i[ch] += sign * real'(prompt.i);
+      coherent_q[ch] += sign * real'(prompt.q);
+    end
+
     // Everything after the discriminators, bit for bit
     predicted = reference[ch].live_dump(
         int'(record.pll_disc),
@@ -609,16 +760,28 @@ module kg_loop_tb_env;
         entry.epoch,
         int'(entry.taps[TAP_DATA_P].i),
         int'(prompt.i),
-        entry.sec_chip
+        entry.sec_chip,
+        dump_facts(
+            ch, entry, int'(record.coherent_disc))
     );
-    if (predicted.loss) expected_losses[ch]++;
+    expect_side_effects(ch, entry, predicted);
+    check_coherent(ch, entry, predicted, int'(record.coherent_disc));
     check(entry.got_update && entry.update == predicted.update, $sformatf(
           "channel %0d update at sample %0d: %p, expected %p", ch, sample, entry.update, predicted.update));
+    check(entry.update_apply == predicted.apply_sample, $sformatf(
+          "channel %0d update of sample %0d applies at %0d, expected %0d",
+          ch,
+          sample,
+          entry.update_apply,
+          predicted.apply_sample
+          ));
     expected_record.flags[FLAG_POLARITY] = predicted.update.status.polarity;
     expected_record.flags[FLAG_PLL_LOCK] = predicted.update.status.pll_lock;
     expected_record.flags[FLAG_FLL_LOCK] = predicted.update.status.fll_lock;
     expected_record.flags[FLAG_CODE_LOCK] = predicted.update.status.code_lock;
+    expected_record.flags[FLAG_SEC_SYNC] = predicted.update.status.sec_sync;
     expected_record.flags[FLAG_SYMBOL] = predicted.symbol;
+    expected_record.coherent_disc = record.coherent_disc;
     expected_record.track_state = 4'(predicted.update.status.state);
     expected_record.soft_symbol = predicted.soft_symbol;
     expected_record.pll_disc = record.pll_disc;
@@ -633,13 +796,157 @@ module kg_loop_tb_env;
           "channel %0d record at sample %0d: %h, expected %h", ch, sample, record, expected_record));
   endfunction
 
+  function automatic loop_dump_facts_t dump_facts(int ch, dump_entry_t entry, int coherent_disc);
+    loop_dump_facts_t facts;
+    facts.sample = entry.sample;
+    facts.sec_idx = int'(entry.sec_idx);
+    facts.sec_chip = entry.sec_chip;
+    facts.coherent_disc = coherent_disc;
+    facts.apply_delay = int'(cfg.apply_delay);
+    facts.sync_enable = cfg.sync_enable;
+    facts.sync_signs = int'(cfg.sync_signs);
+    facts.channel = ch;
+    return facts;
+  endfunction
+
+  // Requests and loss events the reference predicts for a dump
+  function automatic void expect_side_effects(int ch, dump_entry_t entry, loop_expect_t predicted);
+    loss_event_t loss;
+    if (predicted.loss) begin
+      expected_losses[ch]++;
+      loss.channel = channel_t'(ch);
+      loss.gen = entry.gen;
+      loss.antenna = '0;
+      loss.epoch_sample = sample_n_t'(predicted.epoch_sample);
+      loss.carr_rate = predicted.update.carr_rate;
+      loss.code_rate = predicted.update.code_rate;
+      expected_loss_events[ch].push_back(loss);
+      match_losses(ch);
+    end
+    if (predicted.request) begin
+      expected_requests[ch].push_back(predicted.sync_request);
+      match_requests(ch);
+    end
+  endfunction
+
+  // Coherent error against the floating-point angle of the testbench's own sum
+  function automatic void check_coherent(int ch, dump_entry_t entry, loop_expect_t predicted, int value);
+    real angle;
+    int  expected;
+    int  error;
+    if (!predicted.coherent_run) begin
+      check(value == 0, $sformatf("channel %0d coherent_disc %0d outside a closed coherent interval", ch, value));
+      return;
+    end
+    angle = $atan2(coherent_q[ch], coherent_i[ch]) / (2.0 * PI) * 65536.0;
+    expected = int'($floor(angle + 0.5)) + (predicted.polarity_before ? 32768 : 0);
+    error = ((value - expected) % 65536 + 65536 + 32768) % 65536 - 32768;
+    if (error < 0) error = -error;
+    coherent_checks++;
+    if ($sqrt(coherent_i[ch] ** 2 + coherent_q[ch] ** 2) >= 16384.0) begin
+      if (error > coherent_worst) coherent_worst = error;
+      check(error <= 4, $sformatf(
+            "channel %0d coherent_disc %0d, floating point %0d at sample %0d index %0d",
+            ch,
+            value,
+            expected,
+            entry.sample,
+            entry.sec_idx
+            ));
+    end
+  endfunction
+
+  // Streamed dump: record layout, host rates and apply sample
+  function automatic void check_stream_dump(int ch, dump_entry_t entry);
+    dump_record_t record = dump_record_t'(entry.raw_record);
+    dump_record_t expected = '0;
+    loop_expect_t predicted;
+    tap_acc_t prompt = entry.taps[FULL_QMBOC?TAP_QMBOC_P : TAP_PILOT_P];
+    int shift;
+    int dll;
+    int sll;
+    stream_records++;
+    check(entry.got_update, $sformatf("channel %0d streamed dump at sample %0d got no update", ch, entry.sample));
+
+    // Smallest shift that fits all taps into 27 bits
+    shift = 0;
+    for (int tap = 0; tap < NUM_TAPS; tap++) begin
+      while (!fits_field(longint'(entry.taps[tap].i) >>> shift) ||
+             !fits_field(longint'(entry.taps[tap].q) >>> shift)) shift++;
+    end
+    expected.entry_type = ENTRY_TYPE_DUMP;
+    expected.channel = 8'(ch);
+    expected.gen = entry.gen;
+    {expected.sample_hi, expected.sample_lo} = sample_n_t'(entry.sample);
+    expected.ms_idx = 4'(entry.ms_idx);
+    expected.sec_chip = entry.sec_chip;
+    expected.sec_idx = entry.sec_idx;
+    expected.tap_shift = 3'(shift);
+    expected.antenna = 1'b0;
+    for (int tap = 0; tap < NUM_TAPS; tap++) begin
+      expected.taps[tap].i = DUMP_TAP_W'(longint'(entry.taps[tap].i) >>> shift);
+      expected.taps[tap].q = DUMP_TAP_W'(longint'(entry.taps[tap].q) >>> shift);
+    end
+    expected.flags[FLAG_POLARITY] = entry.update.status.polarity;
+    expected.flags[FLAG_PLL_LOCK] = entry.update.status.pll_lock;
+    expected.flags[FLAG_FLL_LOCK] = entry.update.status.fll_lock;
+    expected.flags[FLAG_CODE_LOCK] = entry.update.status.code_lock;
+    expected.flags[FLAG_SEC_SYNC] = entry.update.status.sec_sync;
+    expected.flags[FLAG_EPOCH] = entry.epoch;
+    check(record == expected, $sformatf(
+          "channel %0d streamed record at sample %0d: %h, expected %h", ch, entry.sample, record, expected));
+
+    // The record has no discriminators, so the reference runs on floating-point ones
+    dll = int'(float_dll_ratio(entry.taps[TAP_PILOT_E], entry.taps[TAP_PILOT_L]));
+    sll = int'(float_dll_ratio(entry.taps[TAP_PILOT_SE], entry.taps[TAP_PILOT_SL]));
+    predicted = reference[ch].live_dump(
+        float_pll_disc(
+            prompt
+        ),
+        dll,
+        sll,
+        reference[ch].cn0_step(
+            model_magnitude(prompt)
+        ),
+        entry.epoch,
+        int'(entry.taps[TAP_DATA_P].i),
+        int'(prompt.i),
+        entry.sec_chip,
+        dump_facts(
+            ch, entry, 0)
+    );
+    check(entry.update.carr_rate == predicted.update.carr_rate && entry.update.code_rate == predicted.update.code_rate,
+          $sformatf(
+          "channel %0d streamed dump at sample %0d rates %0d %0d, host rates %0d %0d",
+          ch,
+          entry.sample,
+          entry.update.carr_rate,
+          entry.update.code_rate,
+          predicted.update.carr_rate,
+          predicted.update.code_rate
+          ));
+    check(entry.update.subc_ofs == predicted.update.subc_ofs && entry.update.sec_adjust == '0, $sformatf(
+          "channel %0d streamed dump at sample %0d moved the subcarrier or the secondary index", ch, entry.sample));
+    check(entry.update_apply == predicted.apply_sample, $sformatf(
+          "channel %0d streamed update of sample %0d applies at %0d, expected %0d",
+          ch,
+          entry.sample,
+          entry.update_apply,
+          predicted.apply_sample
+          ));
+  endfunction
+
+  function automatic bit fits_field(longint value);
+    return value >= -(64'sd1 <<< (DUMP_TAP_W - 1)) && value < (64'sd1 <<< (DUMP_TAP_W - 1));
+  endfunction
+
   // One line per checked dump for offline study
   function automatic void trace_dump(int ch, dump_entry_t entry);
-    $fdisplay(trace_file, "%0d %0d %0d %0d %.6f %.6f %0d %0d %0d %0d %0d %0d %0d %0d", ch, entry.sample,
+    $fdisplay(trace_file, "%0d %0d %0d %0d %.6f %.6f %0d %0d %0d %0d %0d %0d %0d %0d %0d", ch, entry.sample,
               entry.interval, entry.epoch, entry.code_error, entry.carrier_error, int'(entry.record.pll_disc),
               int'(entry.record.fll_disc), int'(entry.record.dll_disc), int'(entry.record.cn0),
               int'(entry.record.track_state), int'(entry.record.flags), int'(entry.record.carr_rate),
-              int'(entry.record.soft_symbol));
+              int'(entry.record.soft_symbol), int'(entry.record.coherent_disc));
   endfunction
 
   // Run the reference over every item of the channel that is complete
@@ -647,6 +954,19 @@ module kg_loop_tb_env;
     while (model_ops[ch].size() != 0) begin
       if (model_ops[ch][0].is_command) begin
         reference[ch].command(model_ops[ch][0].command);
+        void'(model_ops[ch].pop_front());
+        continue;
+      end
+      if (model_ops[ch][0].is_sync) begin
+        case (reference[ch].sync_result(
+            model_ops[ch][0].result
+        ))
+          1: sync_found_total++;
+          2: sync_failed_total++;
+          default: sync_stale_total++;
+        endcase
+        coherent_i[ch] = 0.0;
+        coherent_q[ch] = 0.0;
         void'(model_ops[ch].pop_front());
         continue;
       end
@@ -676,6 +996,8 @@ module kg_loop_tb_env;
       slot.sample <= '0;
       dump_events.valid <= 1'b0;
       loop_cmds.valid <= 1'b0;
+      sync_results.valid <= 1'b0;
+      sync_reqs.ready <= 1'b0;
       dump_rd.rvalid <= 1'b0;
       loop_update.ready <= 1'b0;
       track_records.ready <= 1'b0;
@@ -690,14 +1012,65 @@ module kg_loop_tb_env;
       if (loss_events.valid && loss_events.ready) begin
         loss_log.push_back(loss_events.data);
         loss_cycle.push_back(cycle_count);
-        if (int'(loss_events.data.channel) < NUM_CHANNELS) seen_losses[int'(loss_events.data.channel)]++;
-        else check(1'b0, $sformatf("loss event for channel %0d", loss_events.data.channel));
+        if (int'(loss_events.data.channel) < NUM_CHANNELS) begin
+          seen_losses[int'(loss_events.data.channel)]++;
+          seen_loss_events[int'(loss_events.data.channel)].push_back(loss_events.data);
+          match_losses(int'(loss_events.data.channel));
+        end else check(1'b0, $sformatf("loss event for channel %0d", loss_events.data.channel));
       end
       if (loss_event_pulse) pulse_count++;
+      if (sync_event) sync_event_count++;
+      if (sync_reqs.valid && sync_reqs.ready) begin
+        automatic sync_job_t job;
+        automatic int ch = int'(sync_reqs.data.channel);
+        job.request = sync_reqs.data;
+        job.ready_cycle = cycle_count + longint'(sync_latency);
+        sync_jobs.push_back(job);
+        sync_requests_total++;
+        if (ch < NUM_CHANNELS) begin
+          check(sync_reqs.data.sec_code == code_of(ch), $sformatf(
+                "channel %0d sync request names secondary code %h", ch, sync_reqs.data.sec_code));
+          seen_requests[ch].push_back(sync_reqs.data);
+          match_requests(ch);
+        end else check(1'b0, $sformatf("sync request for channel %0d", ch));
+        note($sformatf(
+             "sync request channel %0d gen %0d, %0d signs from index %0d",
+             ch,
+             sync_reqs.data.gen,
+             sync_reqs.data.count,
+             sync_reqs.data.start_idx
+             ));
+      end
+      if (sync_results.valid && sync_results.ready) begin
+        automatic model_op_t op;
+        op.is_command = 1'b0;
+        op.is_sync = 1'b1;
+        op.result = sync_results.data;
+        accepted_items++;
+        sync_log.push_back(sync_results.data);
+        note($sformatf(
+             "sync result channel %0d gen %0d: found %0b, offset %0d, polarity %0b, scores %0d and %0d",
+             sync_results.data.channel,
+             sync_results.data.gen,
+             sync_results.data.found,
+             sync_results.data.offset,
+             sync_results.data.polarity,
+             sync_results.data.best_score,
+             sync_results.data.second_score
+             ));
+        void'(sync_out.pop_front());
+        if (int'(sync_results.data.channel) < NUM_CHANNELS) begin
+          model_ops[int'(sync_results.data.channel)].push_back(op);
+          advance_model(int'(sync_results.data.channel));
+        end else begin
+          sync_stale_total++;
+        end
+      end
       if (dump_events.valid && dump_events.ready) begin
         automatic model_op_t op;
         automatic int ch = int'(dump_events.data.lane) * CHANNELS_PER_LANE + int'(dump_events.data.slot);
         op.is_command = 1'b0;
+        op.is_sync = 1'b0;
         op.sample = longint'(dump_events.data.sample);
         accepted_items++;
         model_ops[ch].push_back(op);
@@ -707,6 +1080,7 @@ module kg_loop_tb_env;
       if (loop_cmds.valid && loop_cmds.ready) begin
         automatic model_op_t op;
         op.is_command = 1'b1;
+        op.is_sync = 1'b0;
         op.command = loop_cmds.data;
         accepted_items++;
         model_ops[int'(loop_cmds.data.channel)].push_back(op);
@@ -766,7 +1140,20 @@ module kg_loop_tb_env;
         end else loop_cmds.valid <= 1'b0;
       end
 
+      // Search finished requests in order and offer the results
+      if (sync_jobs.size() != 0 && sync_jobs[0].ready_cycle <= cycle_count && !sync_hold) begin
+        sync_out.push_back(search(sync_jobs[0].request));
+        void'(sync_jobs.pop_front());
+      end
+      if (!(sync_results.valid && !sync_results.ready)) begin
+        if (sync_out.size() != 0) begin
+          sync_results.valid <= 1'b1;
+          sync_results.data  <= sync_out[0];
+        end else sync_results.valid <= 1'b0;
+      end
+
       // Sink readiness
+      sync_reqs.ready     <= (rng.range(1, 100) <= sync_ready_percent);
       loop_update.ready   <= (rng.range(1, 100) <= update_ready_percent);
       track_records.ready <= (rng.range(1, 100) <= record_ready_percent);
       loss_events.ready   <= 1'b1;
@@ -834,7 +1221,7 @@ module kg_loop_tb_env;
     real base_period = 0.001;
     real omega = pll_bn / 0.7845;
     real omega_fll = fll_bn / 0.53;
-    real slope = 3.0 / (1.0 - 3.0 * half_spacing);
+    real slope = 1.0 / (1.0 - half_spacing);
     real subc_slope = 4.0 / (1.0 - 4.0 * real'(subc_spacing_default) / 256.0);
     settings.pll_k1 = COEF_W'(int'(2.4 * omega * rate_per_hz));
     settings.pll_k2 = COEF_W'(int'(1.1 * omega * omega * base_period * rate_per_hz * 256.0));
@@ -880,6 +1267,14 @@ module kg_loop_tb_env;
       seen_losses[ch] = 0;
       last_update_sample[ch] = -1;
     end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      expected_requests[ch].delete();
+      seen_requests[ch].delete();
+      expected_loss_events[ch].delete();
+      seen_loss_events[ch].delete();
+    end
+    sync_jobs.delete();
+    sync_out.delete();
     rd_delay.delete();
     rd_data.delete();
     loss_log.delete();
@@ -887,6 +1282,11 @@ module kg_loop_tb_env;
     discards_total = 0;
     pulse_count = 0;
     accepted_items = 0;
+    sync_found_total = 0;
+    sync_failed_total = 0;
+    sync_stale_total = 0;
+    sync_event_count = 0;
+    sync_log.delete();
   endfunction
 
   // Quiet ports during an engine reset and in the cycle it ends
@@ -937,8 +1337,11 @@ module kg_loop_tb_env;
     command.antenna = '0;
     command.carr_rate = carr_rate;
     command.code_rate = code_rate;
+    command.sec_code = code_of(ch);
     command.cfg = loop_config;
     command_queue.push_back(command);
+    coherent_i[ch] = 0.0;
+    coherent_q[ch] = 0.0;
     note($sformatf(
          "start channel %0d gen %0d at sample %0d, code error %.3f chip, Doppler error %.1f Hz",
          ch,
@@ -947,6 +1350,18 @@ module kg_loop_tb_env;
          code_error_chips,
          doppler_error_hz
          ));
+  endtask
+
+  // Host rates for a streaming channel, in force from the given sample
+  task automatic send_rates(int ch, int carr_rate, int unsigned code_rate, longint apply_at);
+    loop_cmd_t command = '0;
+    command.kind = LOOP_ITEM_RATES;
+    command.channel = channel_t'(ch);
+    command.gen = channel_gen[ch];
+    command.start_sample = sample_n_t'(apply_at);
+    command.carr_rate = carr_rate;
+    command.code_rate = code_rate;
+    command_queue.push_back(command);
   endtask
 
   task automatic stop_channel(int ch, longint stop_at);
@@ -982,7 +1397,8 @@ module kg_loop_tb_env;
     lanes_frozen = 1'b1;
     while (busy && cycle_count - start_cycle < limit_cycles) begin
       @(posedge clk);
-      busy = event_queue.size() != 0 || command_queue.size() != 0;
+      busy = event_queue.size() != 0 || command_queue.size() != 0 ||
+          (!sync_hold && (sync_jobs.size() != 0 || sync_out.size() != 0));
       for (int ch = 0; ch < NUM_CHANNELS; ch++) if (pending[ch].size() != 0) busy = 1'b1;
     end
     repeat (64) @(posedge clk);
@@ -997,6 +1413,12 @@ module kg_loop_tb_env;
             ));
       check(expected_losses[ch] == seen_losses[ch], $sformatf(
             "channel %0d loss events %0d, expected %0d", ch, seen_losses[ch], expected_losses[ch]));
+      check(expected_requests[ch].size() == 0 && seen_requests[ch].size() == 0, $sformatf(
+            "channel %0d sync requests unmatched: %0d expected, %0d seen",
+            ch,
+            expected_requests[ch].size(),
+            seen_requests[ch].size()
+            ));
     end
     check(event_queue.size() == 0, $sformatf("%0d dump events never accepted", event_queue.size()));
     check(command_queue.size() == 0, $sformatf("%0d loop commands never accepted", command_queue.size()));
@@ -1007,6 +1429,21 @@ module kg_loop_tb_env;
           "item_count %0d, items accepted %0d", status.item_count, accepted_items));
     check(int'(status.discard_count) == discards_total % 65536, $sformatf(
           "discard_count %0d, discarded records %0d", status.discard_count, discards_total));
+    check(
+        int'(status.sync_found_count) == sync_found_total && int'(status.sync_failed_count) == sync_failed_total &&
+          int'(status.sync_stale_count) == sync_stale_total,
+        $sformatf(
+        "sync counts found %0d failed %0d stale %0d, expected %0d %0d %0d",
+        status.sync_found_count,
+        status.sync_failed_count,
+        status.sync_stale_count,
+        sync_found_total,
+        sync_failed_total,
+        sync_stale_total
+        ));
+    check(sync_event_count == sync_found_total + sync_failed_total, $sformatf(
+          "sync events %0d, results found or failed %0d", sync_event_count, sync_found_total + sync_failed_total));
+    if (sync_log.size() != 0) check(status.sync_last == sync_log[$], "sync_last is not the last result");
   endtask
 
   // Summary line

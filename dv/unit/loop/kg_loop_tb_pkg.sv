@@ -601,14 +601,54 @@ package kg_loop_tb_pkg;
     return int'((longint'(carr_rate) * longint'(AID_FACTOR)) >>> 32);
   endfunction
 
+  localparam int HOST_WINDOW = SAMPLE_RATE_HZ / 1000 - 64;
+
+  // Sync states as the loop specification numbers them
+  localparam int SYNC_COLLECT = 0;
+  localparam int SYNC_WAIT = 1;
+  localparam int SYNC_FOUND = 2;
+  localparam int SYNC_DONE = 3;
+
+  // Dump facts beyond the discriminators
+  typedef struct {
+    longint sample;
+    int             sec_idx;
+    bit             sec_chip;
+    int             coherent_disc;
+    int             apply_delay;
+    bit             sync_enable;
+    int             sync_signs;
+    int             channel;
+  } loop_dump_facts_t;
+
   // Expected outputs of one live dump
   typedef struct {
     int           fll_disc;
     loop_update_t update;
+    longint       apply_sample;
     bit           symbol;
     int           soft_symbol;
     bit           loss;
+    longint       epoch_sample;
+    bit           stream;
+    bit           request;
+    sync_req_t    sync_request;
+    bit           coherent_run;
+    bit           synced_before;
+    bit           polarity_before;
   } loop_expect_t;
+
+  // Coherent epochs and sign count as the engine reads its settings
+  function automatic int epochs_of(int setting);
+    if (setting == 0) return 1;
+    if (setting > 10) return 10;
+    return setting;
+  endfunction
+
+  function automatic int signs_of(int setting);
+    if (setting == 0 || setting > 128) return 128;
+    return setting;
+  endfunction
 
   class kg_loop_ref_channel;
     bit              active;
@@ -639,6 +679,22 @@ package kg_loop_tb_pkg;
     int              live_dumps;
     int              subc_ofs;
     int              side_count;
+    secondary_code_t sec_code;
+    int              sync_state;
+    int              sync_count;
+    int              sync_start;
+    bit              sync_signs     [SYNC_MAX_SIGNS];
+    int              sync_offset;
+    bit              sync_polarity;
+    int              coherent_count;
+    int              carr_rate_held;
+    longint          epoch_sample;
+    int              host_carr;
+    int unsigned     host_code;
+    int              next_carr;
+    int unsigned     next_code;
+    longint          next_sample;
+    bit              next_valid;
 
     function new();
       active = 1'b0;
@@ -674,12 +730,58 @@ package kg_loop_tb_pkg;
       live_dumps = 0;
       subc_ofs = 0;
       side_count = 0;
+      sec_code = command.sec_code;
+      sync_state = SYNC_COLLECT;
+      sync_count = 0;
+      sync_start = 0;
+      foreach (sync_signs[i]) sync_signs[i] = 1'b0;
+      sync_offset = 0;
+      sync_polarity = 1'b0;
+      coherent_count = 0;
+      carr_rate_held = command.carr_rate;
+      epoch_sample = longint'(command.start_sample);
+      host_carr = command.carr_rate;
+      host_code = command.code_rate;
+      next_carr = 0;
+      next_code = 0;
+      next_sample = 0;
+      next_valid = 1'b0;
+    endfunction
+
+    // Sync result: 0 stale, 1 found, 2 failed
+    function int sync_result(sync_result_t result);
+      if (!(active && result.gen == gen) || sync_state != SYNC_WAIT) return 0;
+      if (result.found) begin
+        sync_state = SYNC_FOUND;
+        sync_offset = int'(result.offset);
+        sync_polarity = result.polarity;
+        return 1;
+      end
+      sync_state = SYNC_COLLECT;
+      sync_count = 0;
+      return 2;
     endfunction
 
     function void command(loop_cmd_t item);
       case (item.kind)
         LOOP_ITEM_INIT: init(item);
-        LOOP_ITEM_SETTINGS: if (active && item.gen == gen) cfg = item.cfg;
+        LOOP_ITEM_SETTINGS: begin
+          if (active && item.gen == gen) begin
+            if (item.cfg.coherent_epochs != cfg.coherent_epochs) begin
+              coherent_count = 0;
+              acc_accel = 0;
+            end
+            cfg = item.cfg;
+          end
+        end
+        LOOP_ITEM_RATES: begin
+          if (active && item.gen == gen) begin
+            next_carr   = item.carr_rate;
+            next_code   = item.code_rate;
+            next_sample = longint'(item.start_sample);
+            next_valid  = 1'b1;
+          end
+        end
         LOOP_ITEM_STOP: begin
           gen = item.gen;
           active = 1'b0;
@@ -724,7 +826,7 @@ package kg_loop_tb_pkg;
 
     // One live dump; pll, dll and cn0 are the record's values
     function loop_expect_t live_dump(int pll_disc, int dll_disc, int sll_disc, int record_cn0, bit epoch, int data_i,
-                                     int prompt_i, bit sec_chip);
+                                     int prompt_i, bit sec_chip, loop_dump_facts_t facts);
       loop_expect_t predicted;
       int           fll_disc;
       bit           fll_on;
@@ -741,29 +843,83 @@ package kg_loop_tb_pkg;
       int           limit;
       bit           stepped;
       int           average_shift;
+      bit           synced;
+      int           epochs;
+      bit           pll_run;
+      bit           stream;
+      bit           hold;
+      int           loop_error;
+      longint       base_apply;
+      longint       host_lead;
+      bit           host_due;
+      int           force_carr;
+      int unsigned  force_code;
+      track_state_e state_before;
+      bit           sub_dump_before;
+      bit           collect;
+      bit           continuing;
+      bit           full;
+      int           base_count;
+      int           sync_before;
+      bit           apply;
 
       live_dumps++;
+      state_before = state;
+      sub_dump_before = sub_dump;
       fll_disc = prev_valid ? fold_angle(pll_disc - prev_disc) : 0;
       fll_on = (state == TRACK_PULL_IN);
-      m2 = sub_dump ? 1 : 10;
-      m3 = sub_dump ? 1 : 100;
+
+      // Mode of the carrier loop
+      synced = (sync_state == SYNC_DONE);
+      epochs = synced ? epochs_of(int'(cfg.coherent_epochs)) : 1;
+      pll_run = !synced || (coherent_count + 1 >= epochs);
+      stream = cfg.stream_mode;
+      hold = stream || !pll_run;
+      loop_error = synced ? facts.coherent_disc : pll_disc;
+      m2 = sub_dump ? 1 : 10 * epochs;
+      m3 = m2 * m2;
+      predicted.coherent_run = synced && pll_run;
+      predicted.synced_before = synced;
+      predicted.polarity_before = polarity;
+      predicted.stream = stream;
+
+      // Host rates due by the next dump
+      base_apply = facts.sample + longint'(facts.apply_delay);
+      host_lead = next_sample - base_apply;
+      host_due = next_valid && host_lead < longint'(HOST_WINDOW);
+      force_carr = host_due ? next_carr : host_carr;
+      force_code = host_due ? next_code : host_code;
+      predicted.apply_sample = (stream && host_due && host_lead > 0) ? next_sample : base_apply;
 
       // Carrier filter
-      p1 = longint'(pll_disc) * longint'(cfg.pll_k1);
-      p2 = longint'(pll_disc) * longint'(cfg.pll_k2) * m2;
-      p3 = longint'(pll_disc) * longint'(cfg.pll_k3) * m3;
+      p1 = longint'(loop_error) * longint'(cfg.pll_k1);
+      p2 = longint'(loop_error) * longint'(cfg.pll_k2) * m2;
+      p3 = longint'(loop_error) * longint'(cfg.pll_k3) * m3;
       if (fll_on) begin
         p2 += longint'(fll_disc) * longint'(cfg.fll_k1) * 256;
         p3 += longint'(fll_disc) * longint'(cfg.fll_k2) * 256;
       end
-      acc_accel = wrap56(acc_accel + p3);
-      acc_freq = wrap56(acc_freq + p2 + (acc_accel >>> 7));
-      carr_rate = int'((acc_freq >>> 24) + (p1 >>> 16));
+      if (hold) begin
+        carr_rate = stream ? force_carr : carr_rate_held;
+      end else begin
+        acc_accel = wrap56(acc_accel + p3);
+        acc_freq  = wrap56(acc_freq + p2 + (acc_accel >>> 7));
+        carr_rate = int'((acc_freq + (p1 <<< 8) + (64'sd1 <<< 23)) >>> 24);
+      end
 
       // Code filter
       dll_term = int'((longint'(dll_disc) * longint'(cfg.dll_k1)) >>> 18);
-      predicted.update.code_rate = code_base + int'(aid(carr_rate)) + dll_term;
+      predicted.update.code_rate = stream ? force_code : code_base + int'(aid(carr_rate)) + dll_term;
       predicted.update.carr_rate = carr_rate;
+      if (stream) begin
+        acc_freq  = wrap56(longint'(force_carr) <<< 24);
+        acc_accel = 0;
+        code_base = force_code - int'(aid(carr_rate));
+        if (host_due) next_valid = 1'b0;
+      end
+      host_carr = carr_rate;
+      host_code = predicted.update.code_rate;
+      carr_rate_held = carr_rate;
 
       // Detectors, with a short average on 10 ms dumps
       average_shift = sub_dump ? 4 : 1;
@@ -801,10 +957,10 @@ package kg_loop_tb_pkg;
 
       // Subcarrier loop and side-peak recovery
       stepped = 1'b0;
-      offset = longint'(subc_ofs) + ((longint'(sll_disc) * longint'(cfg.sll_k1) * m2) >>> 4);
-      subc_ofs = int'(offset);
+      offset  = longint'(subc_ofs) + ((longint'(sll_disc) * longint'(cfg.sll_k1) * (sub_dump ? 1 : 10)) >>> 4);
+      if (!stream) subc_ofs = int'(offset);
       limit = (cfg.lock_count == 0) ? 1 : int'(cfg.lock_count);
-      if (subc_ofs > 32'sh4000_0000 || subc_ofs < -32'sh4000_0000) begin
+      if (!stream && (subc_ofs > 32'sh4000_0000 || subc_ofs < -32'sh4000_0000)) begin
         if (side_count + 1 >= limit) begin
           subc_ofs   = subc_ofs + 32'sh8000_0000;
           stepped    = 1'b1;
@@ -841,16 +997,63 @@ package kg_loop_tb_pkg;
       end
       if (stepped) polarity = !polarity;
 
+      // Sign collection and sync results
+      sync_before = sync_state;
+      collect = sync_state == SYNC_COLLECT && state_before == TRACK_LOCKED && !sub_dump_before && epoch &&
+          facts.sync_enable && pll_lock;
+      continuing = sync_count != 0 && facts.sec_idx == (sync_start + sync_count) % SECONDARY_LEN;
+      full = 1'b0;
+      if (collect) begin
+        base_count = continuing ? sync_count : 0;
+        if (!continuing) begin
+          foreach (sync_signs[i]) sync_signs[i] = 1'b0;
+          sync_start = facts.sec_idx;
+        end
+        sync_signs[base_count] = (prompt_i >= 0);
+        sync_count = base_count + 1;
+        if (sync_count == signs_of(facts.sync_signs)) begin
+          sync_state = SYNC_WAIT;
+          full = 1'b1;
+        end
+      end else if (sync_state == SYNC_COLLECT) begin
+        sync_count = 0;
+      end
+      apply = 1'b0;
+      predicted.request = 1'b0;
+      if (predicted.loss || (stepped && sync_before != SYNC_DONE)) begin
+        sync_state = SYNC_COLLECT;
+        sync_count = 0;
+      end else if (sync_before == SYNC_FOUND) begin
+        sync_state = SYNC_DONE;
+        apply = 1'b1;
+      end else begin
+        predicted.request = full;
+      end
+      if (predicted.request) begin
+        predicted.sync_request = '0;
+        predicted.sync_request.channel = channel_t'(facts.channel);
+        predicted.sync_request.gen = gen;
+        predicted.sync_request.sec_code = sec_code;
+        predicted.sync_request.count = SYNC_COUNT_W'(sync_count);
+        predicted.sync_request.start_idx = SEC_IDX_W'(sync_start);
+        for (int i = 0; i < SYNC_MAX_SIGNS; i++) predicted.sync_request.signs[i] = sync_signs[i];
+      end
+      if (apply) polarity = sync_polarity;
+      if (apply && epochs_of(int'(cfg.coherent_epochs)) != 1) acc_accel = 0;
+      coherent_count = (predicted.loss || stepped) ? 0 : ((synced && !pll_run) ? coherent_count + 1 : 0);
+      if (epoch) epoch_sample = facts.sample;
+      predicted.epoch_sample = epoch_sample;
+
       predicted.fll_disc = fll_disc;
       predicted.update.subc_ofs = subc_ofs;
-      predicted.update.sec_adjust = '0;
+      predicted.update.sec_adjust = apply ? SEC_IDX_W'(sync_offset) : '0;
       predicted.update.sub_dump = sub_dump;
       predicted.update.status.cn0 = CN0_W'(record_cn0);
       predicted.update.status.state = state;
       predicted.update.status.pll_lock = pll_lock;
       predicted.update.status.fll_lock = fll_lock;
       predicted.update.status.code_lock = code_lock;
-      predicted.update.status.sec_sync = 1'b0;
+      predicted.update.status.sec_sync = (sync_state == SYNC_DONE);
       predicted.update.status.polarity = polarity;
       return predicted;
     endfunction

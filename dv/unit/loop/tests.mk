@@ -1,59 +1,66 @@
+BENCHES += loop
+loop_FILES := dv/unit/loop/loop.f
+loop_TOP := tb_loop
+loop_BUILDS := survey lite
+loop_RANDOM_INIT := kg_loop_engine
+
 TESTS += loop_pullin
-loop_pullin_FILES := dv/unit/loop/loop_pullin.f
-loop_pullin_TOP := tb_loop_pullin
-loop_pullin_BUILDS := survey lite
-loop_pullin_SEEDS := amber
-loop_pullin_KNOWN := 1
+loop_pullin_BENCH := loop
+loop_pullin_SEEDS := amber birch
 
 TESTS += loop_loss
-loop_loss_FILES := dv/unit/loop/loop_loss.f
-loop_loss_TOP := tb_loop_loss
-loop_loss_BUILDS := survey lite
-loop_loss_SEEDS := amber
+loop_loss_BENCH := loop
+loop_loss_SEEDS := amber birch
 
 TESTS += loop_burst
-loop_burst_FILES := dv/unit/loop/loop_burst.f
-loop_burst_TOP := tb_loop_burst
-loop_burst_BUILDS := survey lite
-loop_burst_SEEDS := amber
+loop_burst_BENCH := loop
+loop_burst_SEEDS := amber birch
 
 TESTS += loop_restart
-loop_restart_FILES := dv/unit/loop/loop_restart.f
-loop_restart_TOP := tb_loop_restart
-loop_restart_BUILDS := survey lite
-loop_restart_SEEDS := amber
+loop_restart_BENCH := loop
+loop_restart_SEEDS := amber birch
 
 TESTS += loop_costas
-loop_costas_FILES := dv/unit/loop/loop_costas.f
-loop_costas_TOP := tb_loop_costas
-loop_costas_BUILDS := survey lite
-loop_costas_SEEDS := amber
+loop_costas_BENCH := loop
+loop_costas_SEEDS := amber birch
 
 TESTS += loop_reset
-loop_reset_FILES := dv/unit/loop/loop_reset.f
-loop_reset_TOP := tb_loop_reset
-loop_reset_BUILDS := survey lite
-loop_reset_SEEDS := amber
+loop_reset_BENCH := loop
+loop_reset_SEEDS := amber birch
 
 TESTS += loop_edges
-loop_edges_FILES := dv/unit/loop/loop_edges.f
-loop_edges_TOP := tb_loop_edges
-loop_edges_BUILDS := survey lite
-loop_edges_SEEDS := amber
+loop_edges_BENCH := loop
+loop_edges_SEEDS := amber birch
 
 TESTS += loop_sidepeak
-loop_sidepeak_FILES := dv/unit/loop/loop_sidepeak.f
-loop_sidepeak_TOP := tb_loop_sidepeak
-loop_sidepeak_BUILDS := survey lite
-loop_sidepeak_SEEDS := amber
+loop_sidepeak_BENCH := loop
+loop_sidepeak_SEEDS := amber birch
 
 TESTS += loop_jitter
-loop_jitter_FILES := dv/unit/loop/loop_jitter.f
-loop_jitter_TOP := tb_loop_jitter
-loop_jitter_BUILDS := survey lite
-loop_jitter_SEEDS := amber
+loop_jitter_BENCH := loop
+loop_jitter_SEEDS := amber birch
 
-# Known issue: loop_pullin (DLL slope in the coefficient mapping)
+TESTS += loop_sync
+loop_sync_BENCH := loop
+loop_sync_SEEDS := amber birch
+
+TESTS += loop_sync_gen
+loop_sync_gen_BENCH := loop
+loop_sync_gen_SEEDS := amber birch
+
+TESTS += loop_coherent
+loop_coherent_BENCH := loop
+loop_coherent_SEEDS := amber birch
+
+TESTS += loop_stream
+loop_stream_BENCH := loop
+loop_stream_SEEDS := amber birch
+
+# A 0.5 Hz loop at 100 ms needs 30 s of signal to settle and measure, about three minutes in Verilator
+TESTS += loop_jitter_coherent
+loop_jitter_coherent_BENCH := loop
+loop_jitter_coherent_SEEDS := amber
+loop_jitter_coherent_LONG := 1
 
 # Bounds of the floating-point models, read by the jitter test
 LOOP_BOUNDS_DIR := $(OUT)/loop
@@ -62,5 +69,7 @@ $(LOOP_BOUNDS_DIR)/loop_bounds_%.txt: dv/py/loop_bounds.py dv/py/loop_corr.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/py/loop_bounds.py --build $* --out $@
 
-$(foreach m,$(SIMULATORS),$(OUT)/runs/loop_jitter.survey.amber.$(m).result): $(LOOP_BOUNDS_DIR)/loop_bounds_survey.txt
-$(foreach m,$(SIMULATORS),$(OUT)/runs/loop_jitter.lite.amber.$(m).result): $(LOOP_BOUNDS_DIR)/loop_bounds_lite.txt
+loop_jitter_NEEDS := $(LOOP_BOUNDS_DIR)/loop_bounds_%.txt
+loop_jitter_FLAGS := +loop_bounds=$(LOOP_BOUNDS_DIR)/loop_bounds_%.txt
+loop_jitter_coherent_NEEDS := $(LOOP_BOUNDS_DIR)/loop_bounds_%.txt
+loop_jitter_coherent_FLAGS := +loop_bounds=$(LOOP_BOUNDS_DIR)/loop_bounds_%.txt

@@ -1,19 +1,14 @@
 // Every channel dumping on one sample, with inits queued
 
-module tb_loop_burst;
-
-  import kg_pkg::*;
-  import kg_build_pkg::*;
-  import kg_loop_tb_pkg::*;
+if (1) begin : loop_burst
+  bit selected = kg_tb_test_pkg::picked("loop_burst");
 
   localparam int BURSTS = 6;
   localparam int INIT_BURST = 3;
   localparam int INIT_COUNT = (NUM_CHANNELS >= 16) ? NUM_CHANNELS / 4 : 4;
   localparam int LATENCY_LIMIT = 2000;
 
-  kg_loop_tb_env env ();
-
-  initial begin
+  initial if (selected) begin
     automatic longint start_at = 400;
     automatic longint burst_sample;
     automatic int burst_dumps;
@@ -75,5 +70,4 @@ module tb_loop_burst;
               "%0d discarded records, expected %0d (one per restart)", env.discards_total, INIT_COUNT));
     env.finish();
   end
-
-endmodule
+end

@@ -1,16 +1,11 @@
 // Costas ambiguity: one channel settles at pi, one at zero
 
-module tb_loop_costas;
-
-  import kg_pkg::*;
-  import kg_build_pkg::*;
-  import kg_loop_tb_pkg::*;
+if (1) begin : loop_costas
+  bit selected = kg_tb_test_pkg::picked("loop_costas");
 
   localparam int TEN_MS_DUMPS = 30;
 
-  kg_loop_tb_env env ();
-
-  initial begin
+  initial if (selected) begin
     automatic int at_pi = 5;
     automatic int at_zero = NUM_CHANNELS - 4;
     automatic int channels[$] = '{at_pi, at_zero};
@@ -73,5 +68,4 @@ module tb_loop_costas;
     end
     env.finish();
   end
-
-endmodule
+end

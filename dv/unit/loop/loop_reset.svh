@@ -1,14 +1,9 @@
 // Engine reset in mid-traffic
 
-module tb_loop_reset;
+if (1) begin : loop_reset
+  bit selected = kg_tb_test_pkg::picked("loop_reset");
 
-  import kg_pkg::*;
-  import kg_build_pkg::*;
-  import kg_loop_tb_pkg::*;
-
-  kg_loop_tb_env env ();
-
-  initial begin
+  initial if (selected) begin
     automatic int channels[$] = '{0, 3, NUM_CHANNELS / 2, NUM_CHANNELS - 1};
     automatic longint start_at = 300;
     automatic longint dump_sample;
@@ -54,5 +49,4 @@ module tb_loop_reset;
     end
     env.finish();
   end
-
-endmodule
+end

@@ -1,18 +1,10 @@
 // Tracking accuracy at 45 dB-Hz
 
-/* verilator lint_off UNUSEDSIGNAL */
-// Channel numbers are int, and only their low bits index the channel arrays.
-
-module tb_loop_jitter;
-
-  import kg_pkg::*;
-  import kg_build_pkg::*;
-  import kg_loop_tb_pkg::*;
+if (1) begin : loop_jitter
+  bit selected = kg_tb_test_pkg::picked("loop_jitter");
 
   localparam int NUM_TRACKED = 8;
   localparam real RATIO_LIMIT = 1.3;
-
-  kg_loop_tb_env env ();
 
   int tracked[NUM_TRACKED];
   int lock_index[NUM_TRACKED];
@@ -36,7 +28,7 @@ module tb_loop_jitter;
     return $sqrt(square / count - (sum / count) * (sum / count));
   endfunction
 
-  initial begin
+  initial if (selected) begin
     loop_cfg_t pull_in;
     loop_cfg_t narrow;
     longint start_at;
@@ -144,5 +136,4 @@ module tb_loop_jitter;
     env.check(dll_sigma <= RATIO_LIMIT * dll_model, "DLL jitter above 1.3 x the floating-point model");
     env.finish();
   end
-
-endmodule
+end

@@ -1,15 +1,10 @@
 // Extreme and degenerate taps
 
-module tb_loop_edges;
-
-  import kg_pkg::*;
-  import kg_build_pkg::*;
-  import kg_loop_tb_pkg::*;
+if (1) begin : loop_edges
+  bit selected = kg_tb_test_pkg::picked("loop_edges");
 
   localparam int MAX_POSITIVE = 32'h7FFF_FFFF;
   localparam int MAX_NEGATIVE = 32'h8000_0000;
-
-  kg_loop_tb_env env ();
 
   // One dump with every tap set from three complex values
   function automatic dump_taps_t taps_of(int prompt_i, int prompt_q, int early_i, int early_q, int late_i, int late_q,
@@ -32,7 +27,7 @@ module tb_loop_edges;
     return taps;
   endfunction
 
-  initial begin
+  initial if (selected) begin
     automatic int ch = 1;
     automatic longint start_at = 300;
     automatic int random_dumps = 40;
@@ -92,5 +87,4 @@ module tb_loop_edges;
     env.check(env.dump_log[ch].size() >= 50, $sformatf("%0d dumps checked", env.dump_log[ch].size()));
     env.finish();
   end
-
-endmodule
+end

@@ -1,15 +1,7 @@
 // Stop and restart with a dump in flight
 
-/* verilator lint_off UNUSEDSIGNAL */
-// Channel numbers are int, and only their low bits index the channel arrays.
-
-module tb_loop_restart;
-
-  import kg_pkg::*;
-  import kg_build_pkg::*;
-  import kg_loop_tb_pkg::*;
-
-  kg_loop_tb_env env ();
+if (1) begin : loop_restart
+  bit selected = kg_tb_test_pkg::picked("loop_restart");
 
   // Dump of the channel at a sample, or -1
   function automatic int find_dump(int ch, longint sample);
@@ -17,7 +9,7 @@ module tb_loop_restart;
     return -1;
   endfunction
 
-  initial begin
+  initial if (selected) begin
     automatic int target = 2;
     automatic int other = NUM_CHANNELS - 3;
     automatic longint start_at = 500;
@@ -94,5 +86,4 @@ module tb_loop_restart;
               "restarted channel does not run in its new generation");
     env.finish();
   end
-
-endmodule
+end

@@ -1,14 +1,9 @@
 // Loss of lock when the signal goes away
 
-module tb_loop_loss;
+if (1) begin : loop_loss
+  bit selected = kg_tb_test_pkg::picked("loop_loss");
 
-  import kg_pkg::*;
-  import kg_build_pkg::*;
-  import kg_loop_tb_pkg::*;
-
-  kg_loop_tb_env env ();
-
-  initial begin
+  initial if (selected) begin
     automatic int channels[$];
     automatic int removed = 1;
     automatic int kept = NUM_CHANNELS - 2;
@@ -84,5 +79,4 @@ module tb_loop_loss;
     env.check(int'(env.status.loss_count) == 2, $sformatf("loss_count %0d", env.status.loss_count));
     env.finish();
   end
-
-endmodule
+end

@@ -1,14 +1,9 @@
 // Double estimator started on a BOC side peak
 
-module tb_loop_sidepeak;
+if (1) begin : loop_sidepeak
+  bit selected = kg_tb_test_pkg::picked("loop_sidepeak");
 
-  import kg_pkg::*;
-  import kg_build_pkg::*;
-  import kg_loop_tb_pkg::*;
-
-  kg_loop_tb_env env ();
-
-  initial begin
+  initial if (selected) begin
     automatic int channels[$] = '{2, NUM_CHANNELS - 5};
     automatic real code_errors[2] = '{0.45, -0.45};
     automatic longint start_at = 400;
@@ -17,7 +12,7 @@ module tb_loop_sidepeak;
     env.setup("loop_sidepeak");
     env.watchdog_cycles = 30_000_000;
     env.reset_dut(10);
-    settings = env.make_loop_cfg(10.0, 10.0, 2.0, 0.125, 20, 30.0);
+    settings = env.make_loop_cfg(10.0, 10.0, 0.5, 0.125, 20, 30.0);
 
     // Hand over half a chip off, where the BOC(1,1) prompt has its side peak
     foreach (channels[i]) begin
@@ -54,5 +49,4 @@ module tb_loop_sidepeak;
     end
     env.finish();
   end
-
-endmodule
+end

@@ -1,19 +1,11 @@
 // Pull-in and switch to 10 ms dumps
 
-/* verilator lint_off UNUSEDSIGNAL */
-// Channel numbers are int, and only their low bits index the channel arrays.
-
-module tb_loop_pullin;
-
-  import kg_pkg::*;
-  import kg_build_pkg::*;
-  import kg_loop_tb_pkg::*;
+if (1) begin : loop_pullin
+  bit selected = kg_tb_test_pkg::picked("loop_pullin");
 
   localparam int NUM_TRACKED = 3;
   localparam int TEN_MS_DUMPS = 40;
   localparam int SETTLED_DUMPS = 10;
-
-  kg_loop_tb_env env ();
 
   int tracked[NUM_TRACKED];
   real code_errors[NUM_TRACKED] = '{0.12, -0.1, 0.05};
@@ -31,7 +23,7 @@ module tb_loop_pullin;
     return (lock_index < 0) ? 0 : env.dump_log[ch].size() - lock_index - 1;
   endfunction
 
-  initial begin
+  initial if (selected) begin
     loop_cfg_t settings;
     longint start_at;
     longint deadline;
@@ -112,5 +104,4 @@ module tb_loop_pullin;
     env.check(abs_real(env.dump_log[ch][k].code_error) < 0.05, $sformatf(
               "channel %0d dump %0d code error %.3f chip", ch, k, env.dump_log[ch][k].code_error));
   endtask
-
-endmodule
+end

@@ -1,5 +1,0 @@
-dv/unit/loop/kg_loop_tb_pkg.sv
-dv/unit/loop/kg_loop_tb_env.sv
-dv/unit/loop/tb_loop_restart.sv
--f rtl/loop/kg_loop.f
--f rtl/chk/kg_loop_chk.f
