@@ -14,30 +14,46 @@ module kg_ram_1p #(
 );
 
   localparam int FLOP_LIMIT_BITS = 4096;
-  localparam int NUM_SHAPES = 5;
+  localparam int NUM_SHAPES = 6;
+  localparam int SHAPE_W = $clog2(NUM_SHAPES);
 
-  // Macro shapes, depth and width
-  localparam int SHAPE_DEPTH[NUM_SHAPES] = '{256, 2048, 128, 64, 256};
-  localparam int SHAPE_WIDTH[NUM_SHAPES] = '{32, 39, 64, 256, 256};
+  typedef logic [SHAPE_W-1:0] shape_t;
 
-  function automatic int tile_cost(input int macro_depth, input int macro_width);
+  // Macro shapes, depth, width and area in square microns
+  localparam int SHAPE_DEPTH[NUM_SHAPES] = '{256, 2048, 128, 64, 256, 256};
+  localparam int SHAPE_WIDTH[NUM_SHAPES] = '{32, 39, 64, 256, 256, 34};
+  localparam int SHAPE_AREA[NUM_SHAPES] = '{344, 3354, 344, 1517, 2752, 365};
+
+  function automatic int tile_count(input shape_t shape);
     int rows;
     int cols;
-    rows = (DEPTH + macro_depth - 1) / macro_depth;
-    cols = (WIDTH + macro_width - 1) / macro_width;
-    return rows * cols * macro_depth * macro_width;
+    rows = (DEPTH + SHAPE_DEPTH[shape] - 1) / SHAPE_DEPTH[shape];
+    cols = (WIDTH + SHAPE_WIDTH[shape] - 1) / SHAPE_WIDTH[shape];
+    return rows * cols;
   endfunction
 
+  function automatic int tile_bits(input shape_t shape);
+    return tile_count(shape) * SHAPE_DEPTH[shape] * SHAPE_WIDTH[shape];
+  endfunction
+
+  function automatic int tile_area(input shape_t shape);
+    return tile_count(shape) * SHAPE_AREA[shape];
+  endfunction
+
+  // Order two shapes by padded bits, then macro area, then macro count
+  function automatic bit better_shape(input shape_t shape, input shape_t best);
+    if (tile_bits(shape) != tile_bits(best)) return tile_bits(shape) < tile_bits(best);
+    if (tile_area(shape) != tile_area(best)) return tile_area(shape) < tile_area(best);
+    return tile_count(shape) < tile_count(best);
+  endfunction
+
+  // Most shapes cost the same area per bit, so a tie on bits goes to fewer, larger macros. The
+  // 64x256 macro is twice as large per bit and loses such a tie.
   function automatic int best_shape();
     int best;
-    int best_cost;
     best = 0;
-    best_cost = tile_cost(SHAPE_DEPTH[0], SHAPE_WIDTH[0]);
     for (int shape = 1; shape < NUM_SHAPES; shape++) begin
-      if (tile_cost(SHAPE_DEPTH[shape], SHAPE_WIDTH[shape]) < best_cost) begin
-        best = shape;
-        best_cost = tile_cost(SHAPE_DEPTH[shape], SHAPE_WIDTH[shape]);
-      end
+      if (better_shape(shape_t'(shape), shape_t'(best))) best = shape;
     end
     return best;
   endfunction
@@ -75,7 +91,11 @@ module kg_ram_1p #(
 
     // Split address
     assign wdata_padded = PADDED_W'(wdata);
-    assign macro_addr   = addr[MACRO_ADDR_W-1:0];
+    if (ADDR_W > MACRO_ADDR_W) begin : g_wide_addr
+      assign macro_addr = addr[MACRO_ADDR_W-1:0];
+    end else begin : g_narrow_addr
+      assign macro_addr = MACRO_ADDR_W'(addr);
+    end
     if (ROWS > 1) begin : g_rows
       assign row_sel = ROW_W'(addr >> MACRO_ADDR_W);
     end else begin : g_one_row
@@ -138,9 +158,19 @@ module kg_ram_1p #(
                 .ce_in  (row_en)
             );
           end
-          default:
-          begin : g_256x256
+          4: begin : g_256x256
             fakeram7_256x256 u_macro (
+                .rd_out (tile_rdata),
+                .addr_in(macro_addr),
+                .we_in  (we),
+                .wd_in  (tile_wdata),
+                .clk    (clk),
+                .ce_in  (row_en)
+            );
+          end
+          default:
+          begin : g_256x34
+            fakeram7_256x34 u_macro (
                 .rd_out (tile_rdata),
                 .addr_in(macro_addr),
                 .we_in  (we),
