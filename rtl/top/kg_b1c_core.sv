@@ -58,6 +58,8 @@ module kg_b1c_core
   kg_raw_if raw ();
   kg_decim_if decim ();
   kg_code_rd_if #(.NUM_CLIENTS(NUM_LANES)) code_rd ();
+  kg_code_rd_if #(.NUM_CLIENTS(1)) acq_code_rd ();
+  kg_sec_rd_if sec_rd ();
   kg_update_if #(.T(lane_cmd_t)) cmd_update ();
   kg_update_if #(.T(loop_update_t)) loop_update ();
   kg_stream_if #(.T(dump_event_t)) dump_events ();
@@ -66,6 +68,11 @@ module kg_b1c_core
   kg_stream_if #(.T(host_cmd_t)) host_cmds ();
   kg_stream_if #(.T(loop_cmd_t)) loop_cmds ();
   kg_stream_if #(.T(loss_event_t)) loss_events ();
+  kg_stream_if #(.T(sync_req_t)) sync_reqs ();
+  kg_stream_if #(.T(sync_result_t)) sync_results ();
+  kg_stream_if #(.T(acq_job_t)) host_jobs ();
+  kg_stream_if #(.T(acq_job_t)) acq_jobs ();
+  kg_stream_if #(.T(acq_result_t)) acq_results ();
   kg_stream_if #(.T(entry_t)) track_records ();
   kg_stream_if #(.T(entry_t)) meas_records ();
   kg_csr_if csr ();
@@ -81,6 +88,12 @@ module kg_b1c_core
   logic                 dma_error_event;
   logic                 drop_event;
   logic                 time_mark_event;
+  logic                 pps_event;
+  logic                 acq_done_event;
+  logic                 job_refused_event;
+  logic                 sync_event;
+  logic                 mgr_event;
+  acq_hint_t            acq_hint;
   logic                 codegen_ready_q;
 
   // Sample front end
@@ -108,6 +121,8 @@ module kg_b1c_core
       .clk    (clk),
       .rst_n  (rst_n),
       .code_rd(code_rd.server),
+      .acq_rd (acq_code_rd.server),
+      .sec_rd (sec_rd.server),
       .ready  (csr.codegen_ready)
   );
 
@@ -137,9 +152,36 @@ module kg_b1c_core
       .loop_update     (loop_update.source),
       .track_records   (track_records.source),
       .loss_events     (loss_events.source),
+      .sync_reqs       (sync_reqs.source),
+      .sync_results    (sync_results.sink),
       .cfg             (csr.loop_cfg),
       .status          (csr.loop_status),
-      .loss_event_pulse(loss_event_pulse)
+      .loss_event_pulse(loss_event_pulse),
+      .sync_event      (sync_event)
+  );
+
+  // Secondary-code synchronizer
+  kg_sec_sync u_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .requests(sync_reqs.sink),
+      .results (sync_results.source),
+      .sec_rd  (sec_rd.client),
+      .cfg     (csr.loop_cfg)
+  );
+
+  // Acquisition engine
+  kg_acq_engine u_acq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .decim     (decim.sink),
+      .code_rd   (acq_code_rd.client),
+      .jobs      (acq_jobs.sink),
+      .hint      (acq_hint),
+      .results   (acq_results.source),
+      .cfg       (csr.acq_cfg),
+      .status    (csr.acq_status),
+      .done_event(acq_done_event)
   );
 
   // Channel manager
@@ -147,12 +189,21 @@ module kg_b1c_core
       .clk            (clk),
       .rst_n          (rst_n),
       .slot           (slot.sink),
-      .host_cmds      (host_cmds.sink),
-      .lane_cmd       (cmd_update.source),
-      .loop_cmds      (loop_cmds.source),
-      .loss_events    (loss_events.sink),
-      .status         (csr.mgr_status),
-      .cmd_error_event(cmd_error_event)
+      .host_cmds        (host_cmds.sink),
+      .host_jobs        (host_jobs.sink),
+      .lane_cmd         (cmd_update.source),
+      .loop_cmds        (loop_cmds.source),
+      .loss_events      (loss_events.sink),
+      .acq_jobs         (acq_jobs.source),
+      .acq_hint         (acq_hint),
+      .acq_results      (acq_results.sink),
+      .handoff_cfg      (csr.handoff_cfg),
+      .reacq_cfg        (csr.reacq_cfg),
+      .event_pop        (csr.event_pop),
+      .status           (csr.mgr_status),
+      .cmd_error_event  (cmd_error_event),
+      .job_refused_event(job_refused_event),
+      .mgr_event        (mgr_event)
   );
 
   // Measurement latch
@@ -212,8 +263,10 @@ module kg_b1c_core
         .time_mark_in    (time_mark_in),
         .pps_out         (pps_out),
         .pps_cfg         (csr.pps_cfg),
+        .pps_status      (csr.pps_status),
         .time_mark_status(csr.time_mark_status),
-        .time_mark_event (time_mark_event)
+        .time_mark_event (time_mark_event),
+        .pps_event       (pps_event)
     );
   end else begin : g_no_timing
     // The build has no timing ports, so their inputs are left unread
@@ -223,7 +276,9 @@ module kg_b1c_core
     assign unused_timing_inputs = ^{time_mark_in, csr.pps_cfg};
     assign pps_out              = 1'b0;
     assign csr.time_mark_status = '0;
+    assign csr.pps_status       = '0;
     assign time_mark_event      = 1'b0;
+    assign pps_event            = 1'b0;
   end
 
   // Flag code generator ready once
@@ -248,6 +303,11 @@ module kg_b1c_core
     csr.irq_event[IRQ_LOSS_OF_LOCK]  = loss_event_pulse;
     csr.irq_event[IRQ_CMD_ERROR]     = cmd_error_event;
     csr.irq_event[IRQ_TIME_MARK]     = time_mark_event;
+    csr.irq_event[IRQ_ACQ_DONE]      = acq_done_event;
+    csr.irq_event[IRQ_JOB_REFUSED]   = job_refused_event;
+    csr.irq_event[IRQ_SEC_SYNC]      = sync_event;
+    csr.irq_event[IRQ_MGR_EVENT]     = mgr_event;
+    csr.irq_event[IRQ_PPS]           = pps_event;
   end
 
   // Register file
@@ -275,6 +335,7 @@ module kg_b1c_core
       .s_axil_rresp  (s_axil_rresp),
       .csr           (csr.regfile),
       .host_cmds     (host_cmds.source),
+      .host_jobs     (host_jobs.source),
       .irq           (irq)
   );
 
