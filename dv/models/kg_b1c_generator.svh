@@ -10,6 +10,9 @@ class kg_b1c_generator;
   bit noise_enable;
   real noise_rms;
   kg_tb_random noise[2];
+  longint pulse_period;
+  longint pulse_width;
+  real pulse_levels[$];
 
   function new(real sample_rate_hz, bit real_if, longint unsigned seed);
     this.sample_rate_hz = sample_rate_hz;
@@ -22,6 +25,19 @@ class kg_b1c_generator;
       antenna_delay_s[a] = 0.0;
       antenna_offset_s[a] = 0.0;
     end
+    pulse_period = 0;
+    pulse_width = 0;
+  endfunction
+
+  // Pulsed interference in sample k, in units of the noise RMS, the same on both rails
+  function real pulse(longint k);
+    longint count;
+    longint index;
+    if (pulse_period <= 0 || pulse_levels.size() == 0 || k < 0) return 0.0;
+    if (k % pulse_period >= pulse_width) return 0.0;
+    count = pulse_levels.size();
+    index = (k / pulse_period) % count;
+    return pulse_levels[index] * noise_rms;
   endfunction
 
   function void add(kg_b1c_satellite satellite);
@@ -62,13 +78,13 @@ class kg_b1c_generator;
         2: mixed = -sum_i;
         default: mixed = sum_q;
       endcase
-      i = $sqrt(2.0) * mixed;
+      i = $sqrt(2.0) * mixed + pulse(k);
       q = 0.0;
       if (noise_enable) i += noise_rms * noise[antenna].gaussian();
       return;
     end
-    i = sum_i;
-    q = sum_q;
+    i = sum_i + pulse(k);
+    q = sum_q + pulse(k);
     if (noise_enable) begin
       i += noise_rms * noise[antenna].gaussian();
       q += noise_rms * noise[antenna].gaussian();

@@ -36,10 +36,16 @@ class kg_channel_model;
   bit start_known;
   kg_rate_step_t steps[$];
   longint last_dump;
+  longint move_sample;
+  int move_antenna;
+  longint sec_apply;
+  int sec_offset;
 
   function new(int channel);
     this.channel = channel;
     start_known  = 1'b0;
+    move_sample  = -1;
+    sec_apply    = -1;
   endfunction
 
   // Record a START as the host gave it
@@ -61,6 +67,24 @@ class kg_channel_model;
     start_known = 1'b0;
     steps.delete();
     last_dump = -1;
+    move_sample = -1;
+    sec_apply = -1;
+  endfunction
+
+  // A synchronizer result adds an offset to the secondary index after its apply sample
+  function void adjust_secondary(longint apply, int offset);
+    sec_apply  = apply;
+    sec_offset = offset;
+  endfunction
+
+  // A MOVE takes the channel to another antenna from a sample on, with the NCO untouched
+  function void move(longint sample, int antenna);
+    move_sample  = sample;
+    move_antenna = antenna;
+  endfunction
+
+  function int antenna_at(longint s);
+    return (move_sample >= 0 && s >= move_sample) ? move_antenna : antenna;
   endfunction
 
   static function int unsigned handoff_code_rate(int carr_rate);
@@ -133,6 +157,7 @@ class kg_channel_model;
     state.ms = state.chip / CHIPS_PER_MS;
     state.sec = int'((longint'(ref_sec) + periods) -
                      kg_b1c_satellite::floor_div(longint'(ref_sec) + periods, SECONDARY_LEN) * SECONDARY_LEN);
+    if (sec_apply >= 0 && s > sec_apply) state.sec = (state.sec + sec_offset) % SECONDARY_LEN;
     return state;
   endfunction
 

@@ -1,5 +1,6 @@
 +incdir+dv/models
 dv/models/kg_regs_dpi.c
+dv/models/kg_tb_test_pkg.sv
 dv/models/kg_tb_pkg.sv
 dv/models/kg_antenna_source.sv
 dv/models/kg_axi_mem_slave.sv

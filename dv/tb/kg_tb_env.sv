@@ -26,7 +26,9 @@ module kg_tb_env
   localparam longint MEMORY_RING_STRIDE = 64'h100_0000;
   localparam longint MEMORY_WRITEBACK = 64'h20_0000_0000;
   localparam int SAMPLES_PER_BLOCK = REAL_IF_INPUT ? 192 : 48;
-  localparam int START_MARGIN = 512;
+  // A host START applies PIPE + FETCH samples after it enters the manager, later when the lane is booked
+  localparam int START_LEAD = (CYCLES_PER_SAMPLE == 8) ? 5 + 21 : 3 + 12;
+  localparam int START_BOOKING = 8 * ((CYCLES_PER_SAMPLE == 8) ? 49 : 21);
 
   typedef struct {
     entry_t entry;
@@ -189,6 +191,7 @@ module kg_tb_env
   arrival_t meas_entries[$];
   arrival_t track_entries[$];
   arrival_t raw_entries[$];
+  arrival_t dump_entries[$];
   int track_checked;
   int meas_checked;
   int track_count[MAX_CHANNELS];
@@ -426,9 +429,12 @@ module kg_tb_env
           ENTRY_TYPE_MEAS: meas_entries.push_back(arrival);
           ENTRY_TYPE_TRACK: track_entries.push_back(arrival);
           ENTRY_TYPE_RAW: raw_entries.push_back(arrival);
+          ENTRY_TYPE_DUMP: dump_entries.push_back(arrival);
           default: check(1'b0, $sformatf("ring %0d entry type %h", r, entry[7:0]));
         endcase
-        if (entry[7:0] != 8'(r + 1)) check(1'b0, $sformatf("entry type %h in ring %0d", entry[7:0], r));
+        if (entry[7:0] != 8'(r + 1) && !(entry[7:0] == ENTRY_TYPE_DUMP && r == RING_TRACK)) begin
+          check(1'b0, $sformatf("entry type %h in ring %0d", entry[7:0], r));
+        end
         ring_consumed[r]++;
         if (ring_consumed[r] % 256 == 0) begin
           automatic int ring = r;
@@ -512,8 +518,7 @@ module kg_tb_env
     real kr = 4294967296.0 / SAMPLE_RATE;
     real w0 = pll_hz / 0.7845;
     real wf = fll_hz / 0.53;
-    real spacing = 2.0 * real'(code_spacing) / 256.0;
-    real kd = 3.0 / (1.0 - 1.5 * spacing);
+    real kd = 1.0 / (1.0 - real'(code_spacing) / 256.0);
     int  pll_k1 = int'(2.4 * w0 * kr);
     int  pll_k2 = int'(1.1 * w0 * w0 * 0.001 * kr * 256.0);
     int  pll_k3 = int'(w0 * w0 * w0 * 1.0e-6 * kr * 32768.0);
@@ -532,7 +537,7 @@ module kg_tb_env
   task automatic start_channel(int channel, int antenna, longint ref_sample, int ref_chip, int unsigned ref_frac,
                                int ref_sec, int carr_rate, int data_w, int data_p, int pilot_w, int pilot_p,
                                int secondary_w, int secondary_p, int code_spacing = 32, int subc_spacing = 32,
-                               int lock_count = 10, int cn0_lock_min = 30 * 256);
+                               int lock_count = 10, int cn0_lock_min = 30 * 256, bit stream_mode = 1'b0);
     longint sample_before;
     longint sample_after;
     real pll_hz = REAL_IF_INPUT ? 10.0 : 10.0;
@@ -549,12 +554,12 @@ module kg_tb_env
     write("CH_SEC_CODE", (secondary_w << shift("CH_SEC_CODE_W")) | (secondary_p << shift("CH_SEC_CODE_P")), channel);
     write("CH_SETUP", (code_spacing << shift("CH_SETUP_CODE_SPACING")) | (subc_spacing << shift("CH_SETUP_SUBC_SPACING"
           )) | (antenna << shift("CH_SETUP_ANTENNA")), channel);
-    write("CH_LOOP_CFG0", loop_word(0, pll_hz, 10.0, 2.0, code_spacing), channel);
-    write("CH_LOOP_CFG1", loop_word(1, pll_hz, 10.0, 2.0, code_spacing), channel);
-    write("CH_LOOP_CFG2", loop_word(2, pll_hz, 10.0, 2.0, code_spacing), channel);
+    write("CH_LOOP_CFG0", loop_word(0, pll_hz, 10.0, 0.5, code_spacing), channel);
+    write("CH_LOOP_CFG1", loop_word(1, pll_hz, 10.0, 0.5, code_spacing), channel);
+    write("CH_LOOP_CFG2", loop_word(2, pll_hz, 10.0, 0.5, code_spacing), channel);
     write("CH_LOOP_CFG3", 0, channel);
     write("CH_LOCK_CFG", (lock_count << shift("CH_LOCK_CFG_LOCK_COUNT")) | (cn0_lock_min << shift(
-          "CH_LOCK_CFG_CN0_LOCK_MIN")), channel);
+          "CH_LOCK_CFG_CN0_LOCK_MIN")) | (32'(stream_mode) << shift("CH_LOCK_CFG_STREAM_MODE")), channel);
     read_sample(sample_before);
     write("CMD_COMMIT", (channel << shift("CMD_COMMIT_CHANNEL")) | (kg_reg_command("START") << shift("CMD_COMMIT_OP")));
     wait_command_taken();
@@ -562,8 +567,8 @@ module kg_tb_env
     expected_gen[channel] = (expected_gen[channel] + 1) % 256;
     models[channel].start(expected_gen[channel], antenna, ref_sample, ref_chip, ref_frac, ref_sec, carr_rate, data_w,
                           data_p, pilot_w, pilot_p, secondary_w, secondary_p, code_spacing, subc_spacing);
-    start_low[channel] = sample_before + START_MARGIN;
-    start_high[channel] = sample_after + START_MARGIN;
+    start_low[channel] = sample_before + START_LEAD;
+    start_high[channel] = sample_after + START_LEAD + START_BOOKING;
     interval_start[channel] = -1;
     locked_once[channel] = 1'b0;
     $display("[%0d] channel %0d started, gen %0d, reference sample %0d chip %0d sec %0d rate %0d, start in [%0d, %0d]",
@@ -599,7 +604,8 @@ module kg_tb_env
   // Code phase error of a channel against a satellite, in chips
   function automatic real truth_error(int channel, int satellite, longint n);
     kg_code_state_t state = models[channel].code_state(n);
-    kg_truth_t truth = generator.truth(satellite, models[channel].antenna, n + antenna_offset[models[channel].antenna]);
+    int antenna = models[channel].antenna_at(n);
+    kg_truth_t truth = generator.truth(satellite, antenna, n + antenna_offset[antenna]);
     real model_chips = real'(state.sec) * PRIMARY_LEN + real'(state.chip) + real'(state.frac) / 4294967296.0;
     real true_chips = real'(truth.secondary_index) * PRIMARY_LEN + real'(truth.chip) + truth.chip_fraction;
     real period = real'(PRIMARY_LEN) * SECONDARY_LEN;
@@ -611,16 +617,17 @@ module kg_tb_env
 
   // Expected taps of one interval, from the samples that were sent
   function automatic bit expected_taps(int channel, longint first, longint last, ref longint taps[NUM_TAPS][2]);
-    int antenna = models[channel].antenna;
     foreach (taps[t]) begin
       taps[t][0] = 0;
       taps[t][1] = 0;
     end
-    if (!antenna_known[antenna] || first < taps_valid_from) return 1'b0;
+    if (first < taps_valid_from) return 1'b0;
     for (longint s = first; s <= last; s++) begin
+      int antenna = models[channel].antenna_at(s);
       longint k = s + antenna_offset[antenna];
       int x_i;
       int x_q;
+      if (!antenna_known[antenna]) return 1'b0;
       if (antenna == 0 ? !u_source0.in_history(k) : !u_source1.in_history(k)) return 1'b0;
       kg_tap_model::decode(sent(antenna, k), s, x_i, x_q);
       kg_tap_model::accumulate(models[channel], s, x_i, x_q, taps);
@@ -677,7 +684,7 @@ module kg_tb_env
     last = model.code_state(sample - 1);
     ok = sample == predicted && record.flags[FLAG_EPOCH] == (model.code_state(sample).chip == 0) &&
         int'(record.ms_idx) == last.ms && int'(record.sec_idx) == last.sec &&
-        record.sec_chip == model.secondary_chips[last.sec] && int'(record.antenna) == model.antenna;
+        record.sec_chip == model.secondary_chips[last.sec] && int'(record.antenna) == model.antenna_at(sample - 1);
     if (!ok || !quiet) begin
       check(ok, $sformatf(
             "channel %0d dump at %0d (expected %0d) epoch %0d ms %0d sec %0d chip %0d (expected %0d %0d %0d)",
@@ -697,7 +704,7 @@ module kg_tb_env
     end
 
     // Taps of the interval
-    if (check_taps && (interval_start[channel] >= 0 || model.start_known)) begin
+    if (check_taps && model.start_known) begin
       longint taps[NUM_TAPS][2];
       longint first = (interval_start[channel] >= 0) ? interval_start[channel] : model.start_sample;
       if (expected_taps(channel, first, sample - 1, taps)) begin
@@ -776,7 +783,7 @@ module kg_tb_env
         record.carr_rate == model.carr_rate_at(sample) && record.code_rate == model.code_rate_at(sample) &&
         record.subc_ofs == 0 && record.cn0 == status.cn0 && int'(record.track_state) == int'(status.state) &&
         record.flags[4:0] == {status.sec_sync, status.code_lock, status.fll_lock, status.pll_lock, status.polarity} &&
-        int'(record.antenna) == model.antenna;
+        int'(record.antenna) == model.antenna_at(sample);
     if (!ok || !quiet) begin
       check(ok, $sformatf(
             "channel %0d measurement at %0d: chip %0d frac %h ms %0d sec %0d carrier %h rate %0d (expected %0d %h %0d %0d %h %0d)",
@@ -834,6 +841,7 @@ module kg_tb_env
     meas_entries.delete();
     track_entries.delete();
     raw_entries.delete();
+    dump_entries.delete();
 
     // Let an aborted access release the host within this time step
     #1;

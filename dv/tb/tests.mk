@@ -1,45 +1,41 @@
+BENCHES += top
+top_FILES := dv/tb/top.f
+top_TOP := tb_top
+top_BUILDS := survey lite
+top_RANDOM_INIT := kg_tb_dut
+
 TESTS += top_smoke
-top_smoke_FILES := dv/tb/top_smoke.f
-top_smoke_TOP := tb_top_smoke
-top_smoke_BUILDS := survey lite
-top_smoke_SEEDS := amber
+top_smoke_BENCH := top
+top_smoke_SEEDS := amber birch
+top_smoke_LONG_SEEDS := cedar
 
 TESTS += top_track
-top_track_FILES := dv/tb/top_track.f
-top_track_TOP := tb_top_track
-top_track_BUILDS := survey lite
-top_track_SEEDS := amber
+top_track_BENCH := top
+top_track_SEEDS := amber birch
+top_track_LONG_SEEDS := cedar
 
 TESTS += top_raw
-top_raw_FILES := dv/tb/top_raw.f
-top_raw_TOP := tb_top_raw
-top_raw_BUILDS := survey lite
-top_raw_SEEDS := amber
+top_raw_BENCH := top
+top_raw_SEEDS := amber birch
+top_raw_LONG_SEEDS := cedar
 
 TESTS += top_reset
-top_reset_FILES := dv/tb/top_reset.f
-top_reset_TOP := tb_top_reset
-top_reset_BUILDS := survey lite
-top_reset_SEEDS := amber
+top_reset_BENCH := top
+top_reset_SEEDS := amber birch
+top_reset_LONG_SEEDS := cedar
 
 TESTS += top_random_init
-top_random_init_FILES := dv/tb/top_random_init.f
-top_random_init_TOP := tb_top_random_init
-top_random_init_BUILDS := survey lite
-top_random_init_SEEDS := amber
-top_random_init_RANDOM_INIT := kg_tb_dut
+top_random_init_BENCH := top
+top_random_init_SEEDS := amber birch
+top_random_init_LONG_SEEDS := cedar
 
 TESTS += top_lock
-top_lock_FILES := dv/tb/top_lock.f
-top_lock_TOP := tb_top_lock
-top_lock_BUILDS := survey lite
+top_lock_BENCH := top
 top_lock_SEEDS := amber
 top_lock_LONG := 1
 
 TESTS += top_sustained
-top_sustained_FILES := dv/tb/top_sustained.f
-top_sustained_TOP := tb_top_sustained
-top_sustained_BUILDS := survey lite
+top_sustained_BENCH := top
 top_sustained_SEEDS := amber
 top_sustained_LONG := 1
 
@@ -49,10 +45,77 @@ py-model:
 	@mkdir -p $(OUT)/py
 	$(PYTHON) dv/py/kg_b1c_model.py --out $(OUT)/py/kg_b1c_model.json
 
-# Known issues under Verilator: a register read after a commit or a reset is never accepted
-top_track_KNOWN_verilator := 1
-top_reset_KNOWN_verilator := 1
-top_random_init_KNOWN_verilator := 1
-
 # Known issue: one of the two channels does not reach the locked state
 top_lock_KNOWN := 1
+
+# A 10 ms snapshot capture, then pull-in to lock on the handed-off channel
+TESTS += top_search_lock
+top_search_lock_BENCH := top
+top_search_lock_SEEDS := amber
+top_search_lock_LONG := 1
+# Known issue in survey: the handed-off channel is still in pull-in without PLL lock after 90 ms
+top_search_lock_KNOWN := 1
+
+# Each of these waits for one 10 ms snapshot capture (3.3 M cycles) before its first search
+TESTS += top_search_absent
+top_search_absent_BENCH := top
+top_search_absent_SEEDS := amber
+
+# Known issue in survey: a present code on the frozen snapshot fails its runner-up test (peak ratio 2.6 at 3 fine bins)
+top_search_absent_KNOWN := 1
+
+TESTS += top_job_queue
+top_job_queue_BENCH := top
+top_job_queue_SEEDS := amber
+
+TESTS += top_pps
+top_pps_BENCH := top
+top_pps_SEEDS := amber birch
+
+TESTS += top_time_mark
+top_time_mark_BENCH := top
+top_time_mark_SEEDS := amber birch
+
+TESTS += top_blanking
+top_blanking_BENCH := top
+top_blanking_SEEDS := amber birch
+
+TESTS += top_stream
+top_stream_BENCH := top
+top_stream_SEEDS := amber
+
+TESTS += top_move
+top_move_BENCH := top
+top_move_SEEDS := amber
+
+# Lock, then hundreds of milliseconds of 10 ms dumps before the synchronizer has its signs
+TESTS += top_sec_sync
+top_sec_sync_BENCH := top
+top_sec_sync_SEEDS := amber
+top_sec_sync_LONG := 1
+
+# Lock of four channels before the loss, then a search per channel
+TESTS += top_reacq
+top_reacq_BENCH := top
+top_reacq_SEEDS := amber
+top_reacq_LONG := 1
+# Known issue: no loss-of-lock event follows a LOOP commit that raises the C/N0 floor of a locked channel
+top_reacq_KNOWN := 1
+
+TESTS += top_mark_stamp
+top_mark_stamp_BENCH := top
+top_mark_stamp_SEEDS := amber
+
+TESTS += top_pps_modes
+top_pps_modes_BENCH := top
+top_pps_modes_SEEDS := amber
+
+TESTS += top_blank_boundary
+top_blank_boundary_BENCH := top
+top_blank_boundary_SEEDS := amber
+
+# Two streaming channels over several hundred milliseconds take up to 15 minutes under Verilator
+TESTS += top_stream_rates
+top_stream_rates_BENCH := top
+top_stream_rates_SEEDS := amber
+top_stream_rates_LONG := 1

@@ -1,22 +1,10 @@
 // Pull-in, lock and soft symbols at the top level
 
-module tb_top_lock;
-  timeunit 1ps; timeprecision 1ps;
-
-  import kg_pkg::*;
-  import kg_build_pkg::*;
-  import kg_tb_pkg::*;
-
-  // Records are unpacked whole and only some fields are checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Sample numbers are 64-bit while register words are 32-bit
-  /* verilator lint_off WIDTHEXPAND */
-  /* verilator lint_off WIDTHTRUNC */
+if (1) begin : top_lock
+  bit selected = kg_tb_test_pkg::picked("top_lock");
 
   localparam int SYMBOLS_AFTER_LOCK = 6;
   localparam int CHANNELS[2] = '{0, 9};
-
-  kg_tb_env env ();
 
   int satellites[2];
   bit trace_records;
@@ -60,7 +48,7 @@ module tb_top_lock;
     end
   endfunction
 
-  initial begin
+  initial if (selected) begin
     automatic logic [31:0] value;
     automatic longint n;
     automatic int elapsed_ms = 0;
@@ -125,4 +113,4 @@ module tb_top_lock;
     end
     env.finish();
   end
-endmodule
+end

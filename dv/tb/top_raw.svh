@@ -1,17 +1,7 @@
 // Raw capture of both sources at the top level
 
-module tb_top_raw;
-  timeunit 1ps; timeprecision 1ps;
-
-  import kg_pkg::*;
-  import kg_build_pkg::*;
-  import kg_tb_pkg::*;
-
-  // Records are unpacked whole and only some fields are checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Sample numbers are 64-bit while register words are 32-bit
-  /* verilator lint_off WIDTHEXPAND */
-  /* verilator lint_off WIDTHTRUNC */
+if (1) begin : top_raw
+  bit selected = kg_tb_test_pkg::picked("top_raw");
 
   // Decimator taps and threshold of the front-end specification
   localparam int SURVEY_TAPS[60] = '{
@@ -105,8 +95,6 @@ module tb_top_raw;
   localparam int TAP_COUNT = 6 * DECIMATION;
   localparam int THRESHOLD = REAL_IF_INPUT ? 1312 : 9216;
 
-  kg_tb_env env ();
-
   function automatic int tap(int t);
     return REAL_IF_INPUT ? LITE_TAPS[t] : SURVEY_TAPS[t];
   endfunction
@@ -187,7 +175,7 @@ module tb_top_raw;
               "antenna %0d source %0d: %0d blocks, %0d samples differ", antenna, source_decimated, count, mismatches));
   endtask
 
-  initial begin
+  initial if (selected) begin
     automatic longint n;
     automatic logic [31:0] value;
 
@@ -287,4 +275,4 @@ module tb_top_raw;
     end
     env.finish();
   end
-endmodule
+end

@@ -1,24 +1,12 @@
 // Every channel for 30 ms with half the write beats stalled
 
-module tb_top_sustained;
-  timeunit 1ps; timeprecision 1ps;
-
-  import kg_pkg::*;
-  import kg_build_pkg::*;
-  import kg_tb_pkg::*;
-
-  // Records are unpacked whole and only some fields are checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Sample numbers are 64-bit while register words are 32-bit
-  /* verilator lint_off WIDTHEXPAND */
-  /* verilator lint_off WIDTHTRUNC */
+if (1) begin : top_sustained
+  bit selected = kg_tb_test_pkg::picked("top_sustained");
 
   localparam int RUN_MS = 30;
   localparam int SATELLITES = 8;
 
-  kg_tb_env env ();
-
-  initial begin
+  initial if (selected) begin
     automatic logic [31:0] value;
     automatic longint n;
     automatic longint run_start;
@@ -83,4 +71,4 @@ module tb_top_sustained;
     env.check(value == 0, $sformatf("missed epochs %0d", value));
     env.finish();
   end
-endmodule
+end

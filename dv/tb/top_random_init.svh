@@ -1,21 +1,9 @@
 // Start from a random initial state
 
-module tb_top_random_init;
-  timeunit 1ps; timeprecision 1ps;
+if (1) begin : top_random_init
+  bit selected = kg_tb_test_pkg::picked("top_random_init");
 
-  import kg_pkg::*;
-  import kg_build_pkg::*;
-  import kg_tb_pkg::*;
-
-  // Records are unpacked whole and only some fields are checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Sample numbers are 64-bit while register words are 32-bit
-  /* verilator lint_off WIDTHEXPAND */
-  /* verilator lint_off WIDTHTRUNC */
-
-  kg_tb_env env ();
-
-  initial begin
+  initial if (selected) begin
     automatic logic [31:0] value;
     automatic logic [1:0] resp;
     automatic longint n;
@@ -76,4 +64,4 @@ module tb_top_random_init;
               "channel 3 gave %0d tracking and %0d measurement records", env.track_count[3], env.meas_count[3]));
     env.finish();
   end
-endmodule
+end

@@ -1,22 +1,8 @@
 // Top-level smoke test
 
-module tb_top_smoke;
-  timeunit 1ps; timeprecision 1ps;
+if (1) begin : top_smoke
+  bit selected = kg_tb_test_pkg::picked("top_smoke");
 
-  import kg_pkg::*;
-  import kg_build_pkg::*;
-  import kg_tb_pkg::*;
-
-  // Records are unpacked whole and only some fields are checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Sample numbers are 64-bit while register words are 32-bit
-  /* verilator lint_off WIDTHEXPAND */
-  /* verilator lint_off WIDTHTRUNC */
-
-  kg_tb_env env ();
-
-  // The pulse monitor updates its bookkeeping in place on the clock edge
-  /* verilator lint_off BLKSEQ */
   longint pps_rises[$];
   longint pps_widths[$];
   longint pps_rise_cycle;
@@ -81,7 +67,7 @@ module tb_top_smoke;
     foreach (pps_widths[i]) env.check(pps_widths[i] == width, $sformatf("1PPS width %0d cycles", pps_widths[i]));
   endtask
 
-  initial begin
+  initial if (selected) begin
     logic [31:0] value;
     logic [1:0] resp;
     longint first;
@@ -142,4 +128,4 @@ module tb_top_smoke;
 
     env.finish();
   end
-endmodule
+end

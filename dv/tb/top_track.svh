@@ -1,23 +1,11 @@
 // Handoff, dump records and measurements at the top level
 
-module tb_top_track;
-  timeunit 1ps; timeprecision 1ps;
-
-  import kg_pkg::*;
-  import kg_build_pkg::*;
-  import kg_tb_pkg::*;
-
-  // Records are unpacked whole and only some fields are checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Sample numbers are 64-bit while register words are 32-bit
-  /* verilator lint_off WIDTHEXPAND */
-  /* verilator lint_off WIDTHTRUNC */
+if (1) begin : top_track
+  bit selected = kg_tb_test_pkg::picked("top_track");
 
   localparam int RUN_QUARTERS = 10;
   localparam int EPOCH_CHANNEL = 2;
   localparam int SECOND_CHANNEL = 9;
-
-  kg_tb_env env ();
 
   // Look for the epoch channel's records on the reference sample before the model consumes them
   task automatic scan_epoch_records(longint reference, int epoch_sec, inout bit seen_meas, inout bit seen_dump);
@@ -51,7 +39,7 @@ module tb_top_track;
     end
   endtask
 
-  initial begin
+  initial if (selected) begin
     automatic int first_satellite;
     automatic int second_satellite;
     automatic longint n;
@@ -163,4 +151,4 @@ module tb_top_track;
               ));
     env.finish();
   end
-endmodule
+end

@@ -1,19 +1,7 @@
 // Resets of each clock domain under traffic
 
-module tb_top_reset;
-  timeunit 1ps; timeprecision 1ps;
-
-  import kg_pkg::*;
-  import kg_build_pkg::*;
-  import kg_tb_pkg::*;
-
-  // Records are unpacked whole and only some fields are checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Sample numbers are 64-bit while register words are 32-bit
-  /* verilator lint_off WIDTHEXPAND */
-  /* verilator lint_off WIDTHTRUNC */
-
-  kg_tb_env env ();
+if (1) begin : top_reset
+  bit selected = kg_tb_test_pkg::picked("top_reset");
 
   int satellite;
 
@@ -113,7 +101,7 @@ module tb_top_reset;
     env.enable_measurements(n + 1200, 97);
   endtask
 
-  initial begin
+  initial if (selected) begin
     automatic logic [31:0] value;
     automatic logic [1:0] resp;
     automatic longint first_after;
@@ -225,4 +213,4 @@ module tb_top_reset;
               "channel 0 gave %0d measurement and %0d tracking records", env.meas_count[0], env.track_count[0]));
     env.finish();
   end
-endmodule
+end

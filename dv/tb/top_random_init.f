@@ -1,6 +1,0 @@
---timescale 1ps/1ps
--f rtl/kg_core.f
-rtl/top/kg_b1c_survey.sv
-rtl/top/kg_b1c_lite.sv
--f dv/tb/kg_tb_common.f
-dv/tb/tb_top_random_init.sv

@@ -1,0 +1,139 @@
+// Loss of lock on every channel at once with reacquisition
+
+if (1) begin : top_reacq
+  bit selected = kg_tb_test_pkg::picked("top_reacq");
+
+  localparam int CHANNELS = 4;
+  localparam int LOSS_MS = 60;
+
+  int satellites[CHANNELS];
+  bit locked[CHANNELS];
+  search_event_t results[CHANNELS];
+  bit lost[CHANNELS];
+  bit searched[CHANNELS];
+  bit restarted[CHANNELS];
+  bit released[CHANNELS];
+
+  function automatic int count_locked();
+    int count = 0;
+    foreach (env.track_entries[i]) begin
+      automatic track_record_t record = track_record_t'(env.track_entries[i].entry);
+      if (record.channel < CHANNELS && !record.flags[FLAG_DISCARDED] && record.track_state == TRACK_LOCKED) begin
+        locked[record.channel] = 1'b1;
+      end
+    end
+    foreach (locked[c]) count += locked[c];
+    return count;
+  endfunction
+
+  // Take every event in the window and follow each channel through loss, search and restart
+  task automatic take_events();
+    logic [31:0] value;
+    search_event_t event_seen;
+    longint n;
+    forever begin
+      env.read("MGR_EVENTS", value);
+      if (!value[env.shift("MGR_EVENTS_VALID")]) break;
+      read_event(event_seen);
+      pop_event();
+      $display("[%0d] event %s channel %0d gen %0d reacq %0d pass %0d", env.cycle, event_names[event_seen.kind%5],
+               event_seen.channel, event_seen.gen, event_seen.reacq, event_seen.pass);
+      if (event_seen.channel >= CHANNELS) begin
+        env.check(1'b0, $sformatf("event for channel %0d", event_seen.channel));
+        continue;
+      end
+      case (event_seen.kind)
+        EVENT_LOST: lost[event_seen.channel] = 1'b1;
+        EVENT_RESULT: begin
+          env.check(event_seen.reacq && lost[event_seen.channel] && !searched[event_seen.channel], $sformatf(
+                    "one reacquisition result for channel %0d after its loss", event_seen.channel));
+          results[event_seen.channel] = event_seen;
+          searched[event_seen.channel] = 1'b1;
+        end
+        EVENT_STARTED: begin
+          env.check(searched[event_seen.channel] && results[event_seen.channel].pass, $sformatf(
+                    "channel %0d restarted after a passing search", event_seen.channel));
+          env.read_sample(n);
+          model_handoff(event_seen.channel, satellites[event_seen.channel], event_seen.gen,
+                        results[event_seen.channel], n + 64);
+          restarted[event_seen.channel] = 1'b1;
+        end
+        EVENT_RELEASED: begin
+          env.check(searched[event_seen.channel] && !results[event_seen.channel].pass, $sformatf(
+                    "channel %0d released after a failed search", event_seen.channel));
+          released[event_seen.channel] = 1'b1;
+          env.expected_gen[event_seen.channel] = event_seen.gen;
+        end
+        default: env.check(1'b0, $sformatf("unexpected event kind %0d", event_seen.kind));
+      endcase
+    end
+  endtask
+
+  initial if (selected) begin
+    automatic logic [31:0] value;
+    automatic longint n;
+    automatic int max_ms = 400;
+    automatic int elapsed_ms = 0;
+    automatic int done;
+
+    if ($value$plusargs("max_ms=%d", max_ms)) $display("top_reacq: run at most %0d ms", max_ms);
+    env.setup("top_reacq", 2_000_000 + longint'(max_ms + LOSS_MS) * SAMPLE_RATE_HZ / 1000 * CYCLES_PER_SAMPLE);
+    foreach (satellites[c]) satellites[c] = env.add_satellite(45.0);
+    env.quiet = 1'b1;
+    env.power_up();
+    env.wait_codegen_ready(300_000);
+    env.read("LOOP_APPLY_DELAY", value);
+    env.apply_delay = int'(value[15:0]);
+    env.setup_rings(4096);
+    env.calibrate(0);
+    setup_handoff(1'b1);
+    env.write("REACQ_SEARCH", (1 << env.shift("REACQ_SEARCH_COARSE_BINS")) | (1 << env.shift(
+              "REACQ_SEARCH_NONCOH_COUNT")));
+    env.write("REACQ_THRESHOLDS", ((20 * 256) << env.shift("REACQ_THRESHOLDS_T1")) | ((2 * 256) << env.shift(
+              "REACQ_THRESHOLDS_T2")));
+    env.write("ACQ_CTRL", 1);
+    env.read_sample(n);
+    foreach (satellites[c]) env.start_on_satellite(c, satellites[c], 0, n + 2000);
+
+    // Lock every channel
+    while (elapsed_ms < max_ms && count_locked() < CHANNELS) begin
+      env.samples(SAMPLE_RATE_HZ / 1000);
+      elapsed_ms++;
+      void'(count_locked());
+      env.drain(1'b0);
+      if (elapsed_ms % 20 == 0) $display("[%0d] %0d ms: %0d of %0d channels locked", env.cycle, elapsed_ms,
+                                         count_locked(), CHANNELS);
+    end
+    env.check(count_locked() == CHANNELS, $sformatf("%0d of %0d channels locked within %0d ms", count_locked(),
+                                                    CHANNELS, elapsed_ms));
+
+    // Raise the C/N0 floor with reacquisition set, so every channel loses lock on its next dump
+    foreach (satellites[c]) begin
+      env.write("CH_LOCK_CFG", (10 << env.shift("CH_LOCK_CFG_LOCK_COUNT")) | (1 << env.shift("CH_LOCK_CFG_REACQUIRE"))
+                | (32'hFFFF << env.shift("CH_LOCK_CFG_CN0_LOCK_MIN")), c);
+      env.write("CMD_COMMIT", (c << env.shift("CMD_COMMIT_CHANNEL")) | (kg_reg_command("LOOP") << env.shift(
+                "CMD_COMMIT_OP")));
+      env.wait_command_taken();
+    end
+
+    // Every channel lost, searched, then restarted or released
+    done = 0;
+    for (int ms = 0; ms < LOSS_MS && done < CHANNELS; ms++) begin
+      env.samples(SAMPLE_RATE_HZ / 1000);
+      take_events();
+      env.drain(1'b0);
+      done = 0;
+      foreach (satellites[c]) done += restarted[c] || released[c];
+    end
+    foreach (satellites[c]) begin
+      env.check(lost[c] && searched[c] && (restarted[c] != released[c]), $sformatf(
+                "channel %0d: lost %0d searched %0d restarted %0d released %0d", c, lost[c], searched[c], restarted[c],
+                released[c]));
+    end
+    env.read("MGR_REACQ_LO", value);
+    env.check(value == 0, $sformatf("no channel left waiting, MGR_REACQ_LO %h", value));
+    env.read("MGR_EVENTS", value);
+    env.check(value[15:0] == 0, $sformatf("no event dropped, MGR_EVENTS %h", value));
+    env.finish();
+  end
+end
