@@ -15,6 +15,11 @@ include $(sort $(wildcard dv/unit/*/tests.mk))
 field = $(word $(1),$(subst ., ,$(2)))
 test_builds = $(or $($(1)_BUILDS),$($($(1)_BENCH)_BUILDS))
 run_names = $(foreach b,$(call test_builds,$(1)),$(foreach s,$(2),$(foreach m,$(SIMULATORS),$(1).$(b).$(s).$(m))))
+# A test may limit the builds that a simulator runs in CI (<test>_CI_BUILDS_<simulator>); the others go to test-long
+ci_builds = $(or $($(1)_CI_BUILDS_$(2)),$(call test_builds,$(1)))
+ci_run_names = $(foreach m,$(SIMULATORS),$(foreach b,$(call ci_builds,$(1),$(m)),$(foreach s,$(2),$(1).$(b).$(s).$(m))))
+rest_run_names = $(foreach m,$(SIMULATORS),$(foreach b,$(filter-out $(call ci_builds,$(1),$(m)),$(call test_builds,$(1))), \
+  $(foreach s,$(2),$(1).$(b).$(s).$(m))))
 bench_names = $(foreach b,$($(1)_BUILDS),$(foreach m,$(SIMULATORS),$(1).$(b).$(m)))
 run_bench = $($(call field,1,$(1))_BENCH).$(call field,2,$(1)).$(call field,4,$(1))
 
@@ -22,8 +27,9 @@ reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword
 
 CI_TESTS := $(foreach t,$(TESTS),$(if $($(t)_LONG),,$(t)))
 LONG_TESTS := $(foreach t,$(TESTS),$(if $($(t)_LONG),$(t)))
-CI_RUNS := $(foreach t,$(CI_TESTS),$(call run_names,$(t),$($(t)_SEEDS)))
+CI_RUNS := $(foreach t,$(CI_TESTS),$(call ci_run_names,$(t),$($(t)_SEEDS)))
 LONG_RUNS := $(foreach t,$(LONG_TESTS),$(call run_names,$(t),$($(t)_SEEDS))) \
+  $(foreach t,$(CI_TESTS),$(call rest_run_names,$(t),$($(t)_SEEDS))) \
   $(foreach t,$(TESTS),$(call run_names,$(t),$($(t)_LONG_SEEDS)))
 ALL_RUNS := $(sort $(CI_RUNS) $(LONG_RUNS))
 ALL_BENCHES := $(foreach b,$(BENCHES),$(call bench_names,$(b)))
@@ -121,7 +127,7 @@ lint:
 	@echo "lint: passed"
 
 # Planted faults of the units whose own tests pass
-MUTANT_UNITS := meas dma frontend codegen mgr regfile lane loop
+MUTANT_UNITS := meas dma frontend codegen mgr regfile lane loop acq sync timing
 mutants:
 	@bash dv/mutants/run.sh $(MUTANT_UNITS)
 

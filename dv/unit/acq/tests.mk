@@ -11,7 +11,10 @@ ACQ_TESTS := acq_present_absent acq_sign_flip acq_coarse_edge acq_coarse_alias a
 # Samples, jobs and expected peaks come from the floating-point model
 ACQ_MODEL_DIR := $(OUT)/acq
 
+# Verilator runs the full-size builds at a few thousand cycles per second, so CI runs it on the
+# reduced build and make test-long runs the full-size builds
 $(foreach t,$(ACQ_TESTS),$(eval TESTS += $(t))$(eval $(t)_BENCH := acq)$(eval $(t)_SEEDS := amber) \
+  $(eval $(t)_CI_BUILDS_verilator := pnr) \
   $(eval $(t)_NEEDS := $(foreach s,$($(t)_SEEDS),$(ACQ_MODEL_DIR)/%.$(s)/$(t)/plan.txt)) \
   $(foreach m,$(SIMULATORS),$(eval $(t)_FLAGS_$(m) := +acq_model_root=$(ACQ_MODEL_DIR))))
 
