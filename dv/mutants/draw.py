@@ -87,7 +87,7 @@ def shuf(items, seed_word):
     seed_source = f"<(yes {seed_word})"
     result = subprocess.run(["bash", "-c", f"shuf --random-source={seed_source}"], input=data,
                             capture_output=True, text=True, check=True)
-    return result.stdout.splitlines()
+    return [line for line in result.stdout.splitlines() if line]
 
 
 def main():
@@ -100,15 +100,22 @@ def main():
     args = parser.parse_args()
 
     rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [NOTE, HEADER]
-    next_id = sum(1 for row in rows if row.startswith("M")) + 1
+    # Number after the highest id, since rows whose line is gone leave the table
+    next_id = max((int(row.split("\t")[0][1:]) for row in rows if row.startswith("M")), default=0) + 1
     control, other = [], []
     for name in args.files:
         for number, text in candidate_lines(pathlib.Path(name)):
             key = f"{name}:{number}"
             (control if CONTROL_HINT.search(text) else other).append(key)
 
+    # Draw half from control lines, and fill from the other kind where one runs short
     half = args.count // 2
-    drawn = shuf(control, args.seed)[:args.count - half] + shuf(other, args.seed)[:half]
+    control_drawn = shuf(control, args.seed) if control else []
+    other_drawn = shuf(other, args.seed) if other else []
+    take_other = min(half, len(other_drawn))
+    take_control = min(args.count - take_other, len(control_drawn))
+    take_other = min(args.count - take_control, len(other_drawn))
+    drawn = control_drawn[:take_control] + other_drawn[:take_other]
     if len(drawn) < args.count:
         sys.exit(f"{args.unit}: only {len(drawn)} candidate lines")
 

@@ -46,7 +46,8 @@ PY
     return
   fi
   # Only a check or the cycle watchdog counts as a kill, never a build error
-  if grep -Eq "^(ERROR|FATAL): " "$copy"/build/make/runs/*/log 2>/dev/null; then
+  # A failed check (an error line or a closing count with failures) or the watchdog kills it
+  if grep -Eq "^(ERROR|FATAL): |: [0-9]+ passed, [1-9][0-9]* failed" "$copy"/build/make/runs/*/log 2>/dev/null; then
     echo "$id killed" > "$out/$id.verdict"
   else
     echo "$id survived" > "$out/$id.verdict"
