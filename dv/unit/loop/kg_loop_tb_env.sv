@@ -893,7 +893,7 @@ module kg_loop_tb_env;
     expected.flags[FLAG_CODE_LOCK] = entry.update.status.code_lock;
     expected.flags[FLAG_SEC_SYNC] = entry.update.status.sec_sync;
     expected.flags[FLAG_EPOCH] = entry.epoch;
-    check(record == expected, $sformatf(
+    check(record === expected, $sformatf(
           "channel %0d streamed record at sample %0d: %h, expected %h", ch, entry.sample, record, expected));
 
     // The record has no discriminators, so the reference runs on floating-point ones
