@@ -375,26 +375,25 @@ simulator in all three builds except ``acq_wipe_image``. The long tests ``acq_fo
      - pass
      - pass
    * - ``acq`` (12 short tests, three builds)
-     - pass, except ``acq_wipe_image``
+     - pass, except ``acq_wipe_image`` (passes with the 32-entry table)
      - pass in the layout build, except ``acq_wipe_image``. In survey and lite only
        ``acq_code_doppler`` and ``acq_short_follow`` were run, and both pass
 
-``acq_wipe_image`` fails, and ``acq_busy_target`` failed the same way on the RTL before these
-changes. In both, the signal is at −575 Hz and the two nearest tiles wipe at −125 Hz and
-−1,125 Hz. The engine reports the signal from the lower tile, 16 fine bins too low, where the
-model reports it from the upper one.
-Both tiles see the signal in the same fine bin, so the tracker's alias rule keeps one of them. The
-reported peak is 145 times the noise mean, where the model expects 161 from the upper tile. The
-cause has not been found. The eight-entry wipe table is suspected, because its ninth harmonic in
-the upper tile equals the wipe of the lower tile, but no run with an exact wipe was made. Until it
-is resolved, note that a signal near the edge between two tiles can be reported one coarse bin
-off.
+``acq_wipe_image`` failed with the eight-entry wipe table, and ``acq_busy_target`` failed the same
+way. In both, the signal is at −575 Hz and the two nearest tiles wipe at −125 Hz and −1,125 Hz.
+With an exact wipe the upper tile wins by only 0.34 dB. The eight-entry table lowered the upper
+tile by 2.5 dB, because the −125 Hz wipe turns through few entries in each millisecond and its
+images fold onto the signal's fine bin, so the engine reported the signal 16 fine bins too low.
+The table now has 32 entries of nearly constant magnitude (see the array section), and
+``acq_wipe_image`` passes. ``acq_busy_target`` has not been run with the new table and stays a
+registered known issue. Note that a signal this close to the edge between two tiles is still
+decided by a few tenths of a decibel, so it can be reported one coarse bin off.
 
 The RAM wrapper (``kg_ram_1p``) picks the macro shape that needs the fewest padded bits. On a tie
 it takes the shape of least macro area, then the one with fewer macros, so the 64x256 macro,
 which is about twice as large per bit, loses a tie. The 256x34 macro was added for the partial-sum
-buffers, which now take 40 macros each instead of 45, and the noncoherent memory takes eight
-256x256 macros instead of 64 of 256x32. The choices of the other users of the wrapper (code
+buffers, which take 45 of them each with 19-bit partial sums, and the noncoherent memory takes
+eight 256x256 macros instead of 64 of 256x32. The choices of the other users of the wrapper (code
 store, loop state, register banks) are unchanged.
 
 Other known limits are given in the back-end section: ratio test 2 is limited by the exclusion

@@ -108,8 +108,10 @@ Coarse carrier wipe
 
 The wipe phase θ is zero at snapshot sample 0 of every pass and advances by
 ``carr_rate`` (2\ :sup:`-32` cycle per sample) after each sample. The table
-index is k = θ[31:29]. The table holds integers near the cosine and sine at
-the centre of each eighth of a turn, all of magnitude √5:
+index is k = θ[31:27], so the table has 32 entries. Each entry holds the
+cosine and sine at the centre of its phase step, scaled by 8 and rounded, that
+is c\ :sub:`k` = round(8 cos((2k + 1)π/32)) and
+s\ :sub:`k` = round(8 sin((2k + 1)π/32)). The first quarter turn is:
 
 .. list-table::
    :header-rows: 1
@@ -124,31 +126,48 @@ the centre of each eighth of a turn, all of magnitude √5:
      - 6
      - 7
    * - c\ :sub:`k`
+     - 8
+     - 8
+     - 7
+     - 6
+     - 5
+     - 4
      - 2
      - 1
-     - −1
-     - −2
-     - −2
-     - −1
-     - 1
-     - 2
    * - s\ :sub:`k`
      - 1
      - 2
-     - 2
-     - 1
-     - −1
-     - −2
-     - −2
-     - −1
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 8
+
+Every further quarter turn rotates the entries, so c\ :sub:`k+8` = −s\ :sub:`k`
+and s\ :sub:`k+8` = c\ :sub:`k`.
 
 A decimated sample code c (per rail) stands for the level 2c + 1, and the
 wiped sample is w = x × (c\ :sub:`k` − j s\ :sub:`k`), that is
 w\ :sub:`I` = x\ :sub:`I` c\ :sub:`k` + x\ :sub:`Q` s\ :sub:`k` and
 w\ :sub:`Q` = x\ :sub:`Q` c\ :sub:`k` − x\ :sub:`I` s\ :sub:`k`. This is the
 lane's sign convention, so a carrier above nominal is wiped by a positive
-rate. Each rail of w lies within ±9. The eight-entry table costs about a
-quarter of a decibel of correlation against an exact wipe.
+rate. Because |c\ :sub:`k`| + |s\ :sub:`k`| is at most 11, each rail of w lies
+within ±33 and is carried in ``WIPED_W`` = 7 bits. The table costs 0.02 dB of
+correlation against an exact wipe.
+
+The entry magnitude must stay nearly constant. A tile near 0 Hz turns through
+only a few entries in each millisecond, so its gain follows the magnitude of
+those entries, while a tile further out averages over the whole table. The
+entries of this table lie within 0.5 dB of each other (7.81 to 8.25). A
+signal near the edge between two tiles is seen by both with peaks that can be
+less than 0.5 dB apart, so a larger spread can make the wrong tile win.
+
+The stepped wipe also leaves images at (1 + 32n)f, the largest 29.8 dB below
+the wanted term, and the rounding adds others at least 32.2 dB down. Every
+wipe frequency is a multiple of 62.5 Hz, so some of them fold onto the
+signal's own fine bin after the 16-point FFT. The eight-entry table used before
+had images only 17 dB down and could move a peak by more than 2 dB.
 
 Replica
 ~~~~~~~
@@ -185,8 +204,8 @@ k. In the last block the cells with q ≥ 40,920 work on phases taken modulo
 40,920 like the others, and the back end masks them.
 
 Partial m (0 to 9) of cell h is the sum of w × r over samples 4,092m to
-4,092m + 4,091. It is held in ``PSUM_W`` = 17 bits per rail, because the worst
-case is 4,092 × 9 = 36,828.
+4,092m + 4,091. It is held in ``PSUM_W`` = 19 bits per rail, because the worst
+case is 4,092 × 33 = 135,036.
 
 Fan-out tree
 ~~~~~~~~~~~~

@@ -155,9 +155,9 @@ last tile that finished. The tracker uses it to resolve the edge bin.
      - Count
      - Macros for H = 1,024 (H = 128)
    * - Partial-sum buffer
-     - 10·H/8 × 16·``PSUM_W`` (1,280 × 272 for H = 1,024)
+     - 10·H/8 × 16·``PSUM_W`` (1,280 × 304 for H = 1,024)
      - 2
-     - 40 of 256x34 each (8 each)
+     - 45 of 256x34 each (9 each)
    * - Noncoherent sums
      - H × 512
      - 1

@@ -18,16 +18,30 @@ module kg_acq_wipe
 );
 
   localparam int LEVEL_W = 3;
-  localparam int INDEX_W = 3;
+  localparam int INDEX_W = 5;
+  localparam int TABLE_W = 5;
+  localparam int PHASES = 1 << INDEX_W;
 
   typedef logic signed [LEVEL_W-1:0] level_t;
+  typedef logic signed [TABLE_W-1:0] table_t;
+
+  // Keep the entry magnitudes within 0.5 dB (amplitude 8, rounded). A tile near 0 Hz sees only a
+  // few entries in each millisecond, and a larger spread can let the next tile win.
+  localparam table_t COS_TABLE[PHASES] = '{
+      8, 8, 7, 6, 5, 4, 2, 1, -1, -2, -4, -5, -6, -7, -8, -8,
+      -8, -8, -7, -6, -5, -4, -2, -1, 1, 2, 4, 5, 6, 7, 8, 8
+  };
+  localparam table_t SIN_TABLE[PHASES] = '{
+      1, 2, 4, 5, 6, 7, 8, 8, 8, 8, 7, 6, 5, 4, 2, 1,
+      -1, -2, -4, -5, -6, -7, -8, -8, -8, -8, -7, -6, -5, -4, -2, -1
+  };
 
   logic [CARR_PHASE_W-1:0] phase;
   logic [INDEX_W-1:0] index;
   level_t level_i;
   level_t level_q;
-  level_t lut_cos;
-  level_t lut_sin;
+  table_t lut_cos;
+  table_t lut_sin;
 
   // Advance phase from zero at each pass
   always_ff @(posedge clk) begin
@@ -40,29 +54,18 @@ module kg_acq_wipe
     end
   end
 
-  // Take sample levels and table index
+  // Take sample levels and look up cos and sin
   function automatic level_t sample_level(input logic signed [DECIM_SAMPLE_W-1:0] code);
     return level_t'({code, 1'b1});
   endfunction
 
+  assign index = phase[CARR_PHASE_W-1-:INDEX_W];
+
   always_ff @(posedge clk) begin
-    index   <= phase[CARR_PHASE_W-1-:INDEX_W];
+    lut_cos <= COS_TABLE[index];
+    lut_sin <= SIN_TABLE[index];
     level_i <= sample_level(in_sample.i);
     level_q <= sample_level(in_sample.q);
-  end
-
-  // Look up cos and sin at octant centres
-  always_comb begin
-    unique case (index)
-      3'd0: {lut_cos, lut_sin} = {3'sd2, 3'sd1};
-      3'd1: {lut_cos, lut_sin} = {3'sd1, 3'sd2};
-      3'd2: {lut_cos, lut_sin} = {-3'sd1, 3'sd2};
-      3'd3: {lut_cos, lut_sin} = {-3'sd2, 3'sd1};
-      3'd4: {lut_cos, lut_sin} = {-3'sd2, -3'sd1};
-      3'd5: {lut_cos, lut_sin} = {-3'sd1, -3'sd2};
-      3'd6: {lut_cos, lut_sin} = {3'sd1, -3'sd2};
-      default: {lut_cos, lut_sin} = {3'sd2, -3'sd1};
-    endcase
   end
 
   // Multiply by cos minus j sin

@@ -6,9 +6,9 @@ package kg_acq_pkg;
   import kg_build_pkg::*;
 
   localparam int HYP_W = $clog2(NUM_HYPOTHESES);
-  // Holds 4,092 wiped samples of magnitude up to 9 (coarse wipe LUT values 2 and 1)
-  localparam int PSUM_W = 17;
-  localparam int WIPED_W = 5;
+  // Holds 4,092 wiped samples of magnitude up to 33 (levels up to 3, wipe |c| + |s| up to 11)
+  localparam int PSUM_W = 19;
+  localparam int WIPED_W = 7;
   localparam int ACQ_MS_W = 4;
   localparam int SNAP_IDX_W = 2;
   localparam int COARSE_W = 4;

@@ -22,8 +22,7 @@ $(foreach t,$(ACQ_TESTS),$(eval TESTS += $(t))$(eval $(t)_BENCH := acq)$(eval $(
 acq_four_after_long_LONG := 1
 acq_busy_target_LONG := 1
 
-# Known issue: images of the coarse wipe table fall on the peak's fine bin, so the alias tile can win
-acq_wipe_image_KNOWN := 1
+# Known issue: the alias tile won with the eight-entry wipe table, and this run has not been repeated since
 acq_busy_target_KNOWN := 1
 
 acq_model_build = $(word 1,$(subst ., ,$(notdir $(patsubst %/,%,$(dir $(1))))))

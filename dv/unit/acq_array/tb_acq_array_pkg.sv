@@ -13,9 +13,10 @@ package tb_acq_array_pkg;
   localparam int MODEL_SAMPLES = MODEL_MS_SAMPLES * MODEL_MS;
   localparam int MODEL_HYPS = NUM_HYPOTHESES;
 
-  // Coarse wipe table at octant centres, cos then sin
-  localparam int WIPE_COS[8] = '{2, 1, -1, -2, -2, -1, 1, 2};
-  localparam int WIPE_SIN[8] = '{1, 2, 2, 1, -1, -2, -2, -1};
+  // Coarse wipe table from its rule, amplitude 8 at the centres of 32 phase steps
+  localparam int WIPE_STEPS = 32;
+  localparam real WIPE_AMPLITUDE = 8.0;
+  localparam real MODEL_PI = 3.14159265358979323846;
 
   typedef struct {
     int I;
@@ -95,14 +96,25 @@ package tb_acq_array_pkg;
       int xi;
       int xq;
       int index;
+      real centre;
+      int wipe_cos[WIPE_STEPS];
+      int wipe_sin[WIPE_STEPS];
+
+      // Round the scaled cosine and sine of each step centre
+      for (int step = 0; step < WIPE_STEPS; step++) begin
+        centre = 2.0 * MODEL_PI * (real'(step) + 0.5) / real'(WIPE_STEPS);
+        wipe_cos[step] = int'(WIPE_AMPLITUDE * $cos(centre));
+        wipe_sin[step] = int'(WIPE_AMPLITUDE * $sin(centre));
+      end
+
       theta = 0;
       for (int k = 0; k < MODEL_SAMPLES; k++) begin
         x = snapshot_sample(salt, int'(pass.bank), int'(pass.snapshot), k);
         xi = 2 * int'(x.i) + 1;
         xq = 2 * int'(x.q) + 1;
-        index = int'(theta >> 29);
-        wiped[k].I = xi * WIPE_COS[index] + xq * WIPE_SIN[index];
-        wiped[k].Q = xq * WIPE_COS[index] - xi * WIPE_SIN[index];
+        index = int'(theta >> 27);
+        wiped[k].I = xi * wipe_cos[index] + xq * wipe_sin[index];
+        wiped[k].Q = xq * wipe_cos[index] - xi * wipe_sin[index];
         theta = (theta + longint'(unsigned'(pass.carr_rate))) & 64'hFFFF_FFFF;
       end
     endfunction
