@@ -384,9 +384,8 @@ way. In both, the signal is at −575 Hz and the two nearest tiles wipe at −12
 With an exact wipe the upper tile wins by only 0.34 dB. The eight-entry table lowered the upper
 tile by 2.5 dB, because the −125 Hz wipe turns through few entries in each millisecond and its
 images fold onto the signal's fine bin, so the engine reported the signal 16 fine bins too low.
-The table now has 32 entries of nearly constant magnitude (see the array section), and
-``acq_wipe_image`` passes. ``acq_busy_target`` has not been run with the new table and stays a
-registered known issue. Note that a signal this close to the edge between two tiles is still
+The table now has 32 entries of nearly constant magnitude (see the array section), and both
+tests pass. Note that a signal this close to the edge between two tiles is still
 decided by a few tenths of a decibel, so it can be reported one coarse bin off.
 
 The RAM wrapper (``kg_ram_1p``) picks the macro shape that needs the fewest padded bits. On a tie

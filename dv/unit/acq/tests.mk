@@ -22,9 +22,6 @@ $(foreach t,$(ACQ_TESTS),$(eval TESTS += $(t))$(eval $(t)_BENCH := acq)$(eval $(
 acq_four_after_long_LONG := 1
 acq_busy_target_LONG := 1
 
-# Known issue: the alias tile won with the eight-entry wipe table, and this run has not been repeated since
-acq_busy_target_KNOWN := 1
-
 acq_model_build = $(word 1,$(subst ., ,$(notdir $(patsubst %/,%,$(dir $(1))))))
 acq_model_seed = $(word 2,$(subst ., ,$(notdir $(patsubst %/,%,$(dir $(1))))))
 
