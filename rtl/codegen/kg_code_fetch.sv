@@ -152,6 +152,8 @@ module kg_code_fetch
   // Lookup stage
   logic look1_valid;
   slot_t look1_slot;
+  // Give every stream its own copy of the lookup slot to split the fan-out into the buffers
+  (* keep *) slot_t look1_stream_slot[NUM_STREAMS];
   logic [CHIP_IDX_W-1:0] look1_chip;
   logic [SEC_IDX_W-1:0] look1_sec;
   logic look_active;
@@ -190,6 +192,9 @@ module kg_code_fetch
   slot_t pick_slot;
 
   sel_entry_t sel_q;
+  logic [NUM_STREAMS-1:0] sel_stream_hot;
+  logic sel_secondary;
+  (* keep *) slot_t sel_stream_slot[NUM_STREAMS];
   plan_entry_t plan_q;
   plan_entry_t plan_d;
   read_entry_t req_q;
@@ -221,7 +226,7 @@ module kg_code_fetch
         .restart_rptr_valid(restart_rptr_valid),
         .restart_rptr      (load1_reload[stream]),
         .shift_valid       (shift_valid[stream]),
-        .shift_slot        (look1_slot),
+        .shift_slot        (look1_stream_slot[stream]),
         .append_valid      (append_valid[stream]),
         .append_slot       (land_q.slot),
         .append_bits       (land_q.bits),
@@ -231,11 +236,11 @@ module kg_code_fetch
         .issue_valid       (issue_valid[stream]),
         .issue_slot        (plan_q.slot),
         .issue_fptr        (issue_fptr),
-        .look_slot         (look1_slot),
+        .look_slot         (look1_stream_slot[stream]),
         .look_window       (look_window[stream]),
         .look_held         (look_held[stream]),
         .look_rptr         (look_rptr[stream]),
-        .read_slot         (sel_q.slot),
+        .read_slot         (sel_stream_slot[stream]),
         .read_fptr         (read_fptr[stream]),
         .read_rptr         (read_rptr[stream]),
         .read_held         (read_held[stream]),
@@ -355,6 +360,7 @@ module kg_code_fetch
     look1_slot <= look_slot;
     look1_chip <= look_chip;
     look1_sec  <= look_sec_idx;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) look1_stream_slot[stream] <= look_slot;
   end
 
   // Classify the step of each index
@@ -537,6 +543,21 @@ module kg_code_fetch
     end
   end
 
+  // Decode the chosen stream early and copy its slot per stream for the plan stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sel_stream_hot <= NUM_STREAMS'(1);
+      sel_secondary  <= 1'b0;
+      for (int stream = 0; stream < NUM_STREAMS; stream++) sel_stream_slot[stream] <= '0;
+    end else if (sel_free) begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        sel_stream_hot[stream]  <= (pick_stream == STREAM_W'(stream));
+        sel_stream_slot[stream] <= pick_slot;
+      end
+      sel_secondary <= (pick_stream >= STREAM_W'(NUM_PRIMARY));
+    end
+  end
+
   // Chip index of the next value to fetch, and chips left to the epoch
   always_comb begin
     int   held;
@@ -549,13 +570,13 @@ module kg_code_fetch
     fptr = '0;
     rptr = '0;
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-      if (sel_q.stream == STREAM_W'(stream)) begin
+      if (sel_stream_hot[stream]) begin
         held = int'(read_held[stream]);
         fptr = read_fptr[stream];
         rptr = read_rptr[stream];
       end
     end
-    if (sel_q.stream < STREAM_W'(NUM_PRIMARY)) begin
+    if (!sel_secondary) begin
       first = int'(chip_now[sel_q.slot]) - 1 + held;
       len   = PRIMARY_LEN;
     end else begin
