@@ -56,6 +56,7 @@ module kg_lane_nco
 
   localparam int LATE_W = 8;
   localparam int CORR_W = 42;
+  localparam int PART_W = CARR_RATE_W + 6;
   localparam int CHIP_OFS_W = 12;
   localparam logic [CHIP_IDX_W-1:0] LAST_CHIP = CHIP_IDX_W'(PRIMARY_LEN - 1);
   localparam logic [SEC_IDX_W-1:0] LAST_SEC = SEC_IDX_W'(SECONDARY_LEN - 1);
@@ -161,12 +162,14 @@ module kg_lane_nco
   logic                            c_restart;
   logic                            c_sec_apply;
   logic         [   SEC_IDX_W-1:0] c_sec_adjust;
-  logic signed  [   CARR_RATE_W:0] c_cmd_carr_factor;
-  logic signed  [   CODE_RATE_W:0] c_cmd_code_factor;
-  logic signed  [   CARR_RATE_W:0] c_loop_carr_factor;
-  logic signed  [   CODE_RATE_W:0] c_loop_code_factor;
-  logic         [      LATE_W-1:0] c_cmd_lateness;
-  logic         [      LATE_W-1:0] c_loop_lateness;
+  logic signed  [      PART_W-1:0] c_cmd_carr_low;
+  logic signed  [      PART_W-1:0] c_cmd_carr_high;
+  logic signed  [      PART_W-1:0] c_cmd_code_low;
+  logic signed  [      PART_W-1:0] c_cmd_code_high;
+  logic signed  [      PART_W-1:0] c_loop_carr_low;
+  logic signed  [      PART_W-1:0] c_loop_carr_high;
+  logic signed  [      PART_W-1:0] c_loop_code_low;
+  logic signed  [      PART_W-1:0] c_loop_code_high;
   logic         [   SEC_IDX_W-1:0] c_sec_sum;
   logic         [   SEC_IDX_W+1:0] c_sec_sum_wide;
 
@@ -427,12 +430,19 @@ module kg_lane_nco
     c_restart          <= b_start;
     c_sec_apply        <= b_loop_take;
     c_sec_adjust       <= b_loop.sec_adjust;
-    c_cmd_carr_factor  <= b_cmd_carr_factor;
-    c_cmd_code_factor  <= b_cmd_code_factor;
-    c_loop_carr_factor <= b_loop_carr_factor;
-    c_loop_code_factor <= b_loop_code_factor;
-    c_cmd_lateness     <= b_cmd_factor_lateness;
-    c_loop_lateness    <= b_loop_factor_lateness;
+  end
+
+  // Multiply by each half of the lateness
+  // The halves are summed in the next stage, because the whole product with its sum missed the clock.
+  always_ff @(posedge clk) begin
+    c_cmd_carr_low   <= PART_W'(b_cmd_carr_factor) * PART_W'($signed({1'b0, b_cmd_factor_lateness[3:0]}));
+    c_cmd_carr_high  <= PART_W'(b_cmd_carr_factor) * PART_W'($signed({1'b0, b_cmd_factor_lateness[7:4]}));
+    c_cmd_code_low   <= PART_W'(b_cmd_code_factor) * PART_W'($signed({1'b0, b_cmd_factor_lateness[3:0]}));
+    c_cmd_code_high  <= PART_W'(b_cmd_code_factor) * PART_W'($signed({1'b0, b_cmd_factor_lateness[7:4]}));
+    c_loop_carr_low  <= PART_W'(b_loop_carr_factor) * PART_W'($signed({1'b0, b_loop_factor_lateness[3:0]}));
+    c_loop_carr_high <= PART_W'(b_loop_carr_factor) * PART_W'($signed({1'b0, b_loop_factor_lateness[7:4]}));
+    c_loop_code_low  <= PART_W'(b_loop_code_factor) * PART_W'($signed({1'b0, b_loop_factor_lateness[3:0]}));
+    c_loop_code_high <= PART_W'(b_loop_code_factor) * PART_W'($signed({1'b0, b_loop_factor_lateness[7:4]}));
   end
 
   // Add the secondary adjustment modulo 1800
@@ -467,16 +477,10 @@ module kg_lane_nco
     d_sub_dump <= c_sub_dump;
     d_status <= c_status;
     d_restart <= c_restart;
-    d_carr_corr <= CORR_W'(c_cmd_carr_factor) * CORR_W'($signed(
-        {1'b0, c_cmd_lateness}
-    )) + CORR_W'(c_loop_carr_factor) * CORR_W'($signed(
-        {1'b0, c_loop_lateness}
-    ));
-    d_code_corr <= CORR_W'(c_cmd_code_factor) * CORR_W'($signed(
-        {1'b0, c_cmd_lateness}
-    )) + CORR_W'(c_loop_code_factor) * CORR_W'($signed(
-        {1'b0, c_loop_lateness}
-    ));
+    d_carr_corr <= CORR_W'(c_cmd_carr_low) + (CORR_W'(c_cmd_carr_high) <<< 4)
+        + CORR_W'(c_loop_carr_low) + (CORR_W'(c_loop_carr_high) <<< 4);
+    d_code_corr <= CORR_W'(c_cmd_code_low) + (CORR_W'(c_cmd_code_high) <<< 4)
+        + CORR_W'(c_loop_code_low) + (CORR_W'(c_loop_code_high) <<< 4);
   end
 
   // Add the corrections to the phases
