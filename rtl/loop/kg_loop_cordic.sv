@@ -80,18 +80,33 @@ module kg_loop_cordic #(
   end
 
   // Drive y to zero
+  // Both directions are summed before the sign of y chooses, so the sign's wide fan-out stays off the adders.
   for (genvar stage = 0; stage < ITERATIONS; stage++) begin : g_stage
+    logic signed [XY_W-1:0] x_down;
+    logic signed [XY_W-1:0] x_up;
+    logic signed [XY_W-1:0] y_down;
+    logic signed [XY_W-1:0] y_up;
+    logic [Z_W-1:0] z_down;
+    logic [Z_W-1:0] z_up;
+
+    assign x_down = x[stage] + (y[stage] >>> stage);
+    assign y_down = y[stage] - (x[stage] >>> stage);
+    assign z_down = z[stage] + ATAN_TABLE[stage];
+    assign x_up   = x[stage] - (y[stage] >>> stage);
+    assign y_up   = y[stage] + (x[stage] >>> stage);
+    assign z_up   = z[stage] - ATAN_TABLE[stage];
+
     always_ff @(posedge clk) begin
       if (enable) begin
         tag[stage+1] <= tag[stage];
         if (y[stage] >= 0) begin
-          x[stage+1] <= x[stage] + (y[stage] >>> stage);
-          y[stage+1] <= y[stage] - (x[stage] >>> stage);
-          z[stage+1] <= z[stage] + ATAN_TABLE[stage];
+          x[stage+1] <= x_down;
+          y[stage+1] <= y_down;
+          z[stage+1] <= z_down;
         end else begin
-          x[stage+1] <= x[stage] - (y[stage] >>> stage);
-          y[stage+1] <= y[stage] + (x[stage] >>> stage);
-          z[stage+1] <= z[stage] - ATAN_TABLE[stage];
+          x[stage+1] <= x_up;
+          y[stage+1] <= y_up;
+          z[stage+1] <= z_up;
         end
       end
     end
