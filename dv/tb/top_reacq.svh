@@ -4,7 +4,10 @@ if (1) begin : top_reacq
   bit selected = kg_tb_test_pkg::picked("top_reacq");
 
   localparam int CHANNELS = 4;
-  localparam int LOSS_MS = 60;
+  localparam int LOCK_COUNT = 10;
+  localparam int DUMP_MS = 10;
+  localparam int LOSS_MS = (LOCK_COUNT + 2) * DUMP_MS;
+  localparam int SEARCH_MS = 200;
 
   int satellites[CHANNELS];
   bit locked[CHANNELS];
@@ -13,6 +16,8 @@ if (1) begin : top_reacq
   bit searched[CHANNELS];
   bit restarted[CHANNELS];
   bit released[CHANNELS];
+  int dumps_after_commit[CHANNELS];
+  bit lost_in_record[CHANNELS];
 
   function automatic int count_locked();
     int count = 0;
@@ -24,6 +29,23 @@ if (1) begin : top_reacq
     end
     foreach (locked[c]) count += locked[c];
     return count;
+  endfunction
+
+  // Follow each channel's tracking state from its records after the commit
+  function automatic void watch_records();
+    foreach (env.track_entries[i]) begin
+      automatic track_record_t record = track_record_t'(env.track_entries[i].entry);
+      automatic int c = int'(record.channel);
+      if (c >= CHANNELS || record.flags[FLAG_DISCARDED] || lost_in_record[c]) continue;
+      if (int'(record.gen) != env.expected_gen[c]) continue;
+      dumps_after_commit[c]++;
+      if (record.track_state == TRACK_LOST) begin
+        lost_in_record[c] = 1'b1;
+        $display("[%0d] channel %0d lost on dump %0d after the commit, code lock %0d", env.cycle, c,
+                 dumps_after_commit[c], record.flags[FLAG_CODE_LOCK]);
+        env.check(!record.flags[FLAG_CODE_LOCK], $sformatf("channel %0d lost with its code lock clear", c));
+      end
+    end
   endfunction
 
   // Take every event in the window and follow each channel through loss, search and restart
@@ -77,7 +99,7 @@ if (1) begin : top_reacq
     automatic int done;
 
     if ($value$plusargs("max_ms=%d", max_ms)) $display("top_reacq: run at most %0d ms", max_ms);
-    env.setup("top_reacq", 2_000_000 + longint'(max_ms + LOSS_MS) * SAMPLE_RATE_HZ / 1000 * CYCLES_PER_SAMPLE);
+    env.setup("top_reacq", 2_000_000 + longint'(max_ms + LOSS_MS + SEARCH_MS) * SAMPLE_RATE_HZ / 1000 * CYCLES_PER_SAMPLE);
     foreach (satellites[c]) satellites[c] = env.add_satellite(45.0);
     env.quiet = 1'b1;
     env.power_up();
@@ -107,23 +129,44 @@ if (1) begin : top_reacq
     env.check(count_locked() == CHANNELS, $sformatf("%0d of %0d channels locked within %0d ms", count_locked(),
                                                     CHANNELS, elapsed_ms));
 
-    // Raise the C/N0 floor with reacquisition set, so every channel loses lock on its next dump
+    // Raise the C/N0 floor with reacquisition set
+    // Every later dump is bad for the code lock detector, whose count falls by one per dump from at most
+    // LOCK_COUNT, so loss of lock comes on the LOCK_COUNT-th 10 ms dump after the setting takes effect.
+    env.drain(1'b0);
     foreach (satellites[c]) begin
-      env.write("CH_LOCK_CFG", (10 << env.shift("CH_LOCK_CFG_LOCK_COUNT")) | (1 << env.shift("CH_LOCK_CFG_REACQUIRE"))
-                | (32'hFFFF << env.shift("CH_LOCK_CFG_CN0_LOCK_MIN")), c);
+      env.write("CH_LOCK_CFG", (LOCK_COUNT << env.shift("CH_LOCK_CFG_LOCK_COUNT")) | (1 << env.shift(
+                "CH_LOCK_CFG_REACQUIRE")) | (32'hFFFF << env.shift("CH_LOCK_CFG_CN0_LOCK_MIN")), c);
       env.write("CMD_COMMIT", (c << env.shift("CMD_COMMIT_CHANNEL")) | (kg_reg_command("LOOP") << env.shift(
                 "CMD_COMMIT_OP")));
       env.wait_command_taken();
     end
 
-    // Every channel lost, searched, then restarted or released
+    // Wait for every channel to lose lock
     done = 0;
     for (int ms = 0; ms < LOSS_MS && done < CHANNELS; ms++) begin
+      env.samples(SAMPLE_RATE_HZ / 1000);
+      watch_records();
+      take_events();
+      env.drain(1'b0);
+      done = 0;
+      foreach (satellites[c]) done += lost[c] && lost_in_record[c];
+    end
+    foreach (satellites[c]) begin
+      env.check(lost[c] && lost_in_record[c] && dumps_after_commit[c] <= LOCK_COUNT + 1, $sformatf(
+                "channel %0d lost lock within %0d dumps of the commit: event %0d, record %0d after %0d dumps", c,
+                LOCK_COUNT + 1, lost[c], lost_in_record[c], dumps_after_commit[c]));
+    end
+
+    // Search every channel, then restart or release it
+    done = 0;
+    for (int ms = 0; ms < SEARCH_MS && done < CHANNELS; ms++) begin
       env.samples(SAMPLE_RATE_HZ / 1000);
       take_events();
       env.drain(1'b0);
       done = 0;
       foreach (satellites[c]) done += restarted[c] || released[c];
+      if (ms % 20 == 19) $display("[%0d] %0d ms after the losses: %0d of %0d channels restarted or released",
+                                  env.cycle, ms + 1, done, CHANNELS);
     end
     foreach (satellites[c]) begin
       env.check(lost[c] && searched[c] && (restarted[c] != released[c]), $sformatf(
