@@ -5,8 +5,9 @@ The architecture was reviewed before design work by reviewers who had no part in
 concrete cases through the plan, recomputed its budgets and reported only faults they could show with a
 failing case. A second reading of the plan and the requirements later added the cases R2-1 to R2-5.
 Each row below gives the failing case, its severity, the fix or the reason for none, and the test or run
-that covers it. Tests are named as registered for ``make`` (``make test-NAME``). A row whose unit is not
-built yet says so, and its rule stands in the specification for the unit that will carry it.
+that covers it. Tests are named as registered for ``make`` (``make test-NAME``), and a test marked
+known issue is registered with a failure that is not yet fixed. The rows from R3-1 on are limits that
+were found while the units were built and that the specification records.
 
 .. list-table::
    :header-rows: 1
@@ -41,29 +42,35 @@ built yet says so, and its rule stands in the specification for the unit that wi
        when the generation changed after its read. Lanes keep one pending register for commands and one
        for loop updates, each applied at its own sample and checked against the generation.
      - ``loop_restart`` (stop and restart with a dump in flight), ``lane_updates`` (move ahead of loop
-       updates)
+       updates), ``mgr_commands`` (move applied at its sample)
    * - DR-04
      - A Doppler on a coarse-bin edge gives equal peaks in two tiles, so the ratio test fails. A secondary
        flip inside a snapshot splits the peak into two bins.
      - serious
      - Alias merge across coarse-bin edges, and a second FFT per hypothesis with the post-epoch partials
        negated, keeping the larger power per bin.
-     - Not built. The acquisition engine is not part of this release.
+     - ``acq_coarse_edge``, ``acq_coarse_alias``, ``acq_backend_edge``, ``acq_backend_tie`` (alias
+       merge), ``acq_sign_flip``, ``acq_backend_flip`` (sign flip inside a snapshot),
+       ``acq_wipe_image`` (an image of an 8-entry coarse wipe table made the alias tile win, fixed with
+       a 32-entry table)
    * - DR-05
      - Thirty channels with reacquisition enabled lose lock together. An eight-entry queue drops 22
        requests and those channels are never searched or freed.
      - serious
      - A per-channel reacquisition bitmap tagged with the generation, served round-robin ahead of the
        host queue.
-     - ``mgr_control`` (all 48 channels lose lock at once). Serving the bitmap waits for the acquisition
-       engine.
+     - ``mgr_reacq_all`` (every channel loses lock at once and is searched, then restarted or released),
+       ``mgr_reacq_stop`` (stop and release while a request waits or its search runs), ``top_reacq``
+       (long, four channels at the top level)
    * - DR-06
      - The handoff propagates by (s1 - n0 - d) although snapshot sample 0 represents n0 - d, so a channel
        starts 1.5 chips late and never locks.
      - serious
      - n0 is the represented sample (write sample minus the decimator group delay). Propagation is by
        (s1 - n0).
-     - Host handoff: ``mgr_handoff``, ``top_track``. Acquisition handoff not built.
+     - ``mgr_result_handoff`` (start phase against a model that takes the result's code phase at n0 plus
+       its fraction, in both builds), ``mgr_handoff``, ``top_track``, ``top_search_lock`` (long, a
+       search result handed off and pulled in to lock)
    * - DR-07
      - The Costas PLL settles at pi while polarity is applied to the soft symbol only, so the
        four-quadrant PLL later slews half a cycle. Two antennas' channels on one satellite can differ by
@@ -71,10 +78,9 @@ built yet says so, and its rule stands in the specification for the unit that wi
      - serious
      - A polarity bit in loop state, applied to the PLL input and the soft symbol, set by secondary sync,
        toggled by each half-period subcarrier step, and latched in every record.
-     - Partly built. The bit is applied to the PLL input and the soft symbol, toggled by side-peak
-       steps (``loop_sidepeak``) and latched in every record. The secondary-code synchronizer that
-       resolves it is not built, so ``loop_costas`` passes only with the true secondary index given at
-       start.
+     - ``loop_costas`` (a channel settled at pi), ``loop_sidepeak`` (toggle on a side-peak step),
+       ``loop_sync`` and ``loop_sync_gen`` (polarity set by the synchronizer), ``sync_random``,
+       ``sync_corners``, ``top_sec_sync`` (long, start on a wrong secondary index)
    * - DR-08
      - A dump event copied at the epoch sample carries the next chip's labels, so every transmit time is
        10 ms wrong.
@@ -102,14 +108,17 @@ built yet says so, and its rule stands in the specification for the unit that wi
      - serious
      - The idle bank captures continuously as a ring of the last four snapshots and is frozen at job
        start. Pre-roll counts as overhead.
-     - Not built. The acquisition engine is not part of this release.
+     - ``acq_ctl_capture``, ``acq_ctl_freeze``, ``acq_ctl_counters``, ``acq_array_back_to_back``
+       (pre-roll), ``acq_busy_counters``, ``acq_busy_target`` (long, the 90 % busy target)
    * - DR-12
      - Full-size target runs (9.8 M cycles sustained, about 37 M for a two-PRN search) cannot fit the
        continuous-integration time.
      - serious
      - Each target test states its cycle budget against the measured simulation rate, and runs that do
        not fit have their own make target.
-     - ``make test-long`` (``top_sustained``), simulation rate in the verification document
+     - ``make test-long`` (``top_sustained``, ``top_search_lock``, ``top_sec_sync``, ``top_reacq``,
+       ``acq_four_after_long``, ``acq_busy_target``, ``loop_jitter_coherent``), simulation rate in the
+       verification document
    * - DR-13
      - A late update applied a slot late departs from the programmed phase history by the rate change
        times the lateness.
@@ -120,7 +129,8 @@ built yet says so, and its rule stands in the specification for the unit that wi
      - The secondary synchronizer needs two lookups per cycle, so a shared round-robin port starves it.
      - minor
      - The synchronizer gets its own read port on the 3,607-bit store.
-     - Not built. The synchronizer is not part of this release.
+     - ``sync_random``, ``sync_queue`` (searches while every lane and the replica read the store),
+       ``codegen_fetch_stress`` (the synchronizer port read on every cycle)
    * - R2-1
      - A Doppler 480 Hz above a coarse centre is nearest the edge bin of its own tile (labelled -500 Hz)
        and of the next tile (labelled +500 Hz). Its own tile is stronger (0.44 against 0.37), so the
@@ -128,7 +138,7 @@ built yet says so, and its rule stands in the specification for the unit that wi
      - serious
      - For a peak in an edge bin, the tracker compares that bin in the two adjacent tiles and reports
        the edge frequency they share.
-     - Not built. The rule is in the specification and the case in the test plan.
+     - ``acq_bin_480hz``, ``acq_backend_edge``
    * - R2-2
      - With AGC statistics taken after blanking, a sharp level rise blanks most samples, the AGC raises
        the gain, and the front end settles at maximum gain with every sample zeroed.
@@ -141,7 +151,9 @@ built yet says so, and its rule stands in the specification for the unit that wi
        near 1.6, so a single strong satellite fails a ratio threshold of 2.
      - serious
      - The frequency part of the exclusion zone and of the alias rule is two fine bins.
-     - Not built. The rule is in the specification and the case in the test plan.
+     - ``acq_present_absent``, ``acq_coarse_edge``, ``acq_bin_480hz`` (one satellite without a sign
+       change against a ratio threshold of 2), ``acq_backend_plain``, ``top_search_absent`` (known
+       issue in survey, a runner-up three fine bins away)
    * - R2-4
      - A four-block job lasts 1.85 M cycles but a snapshot takes 3.27 M to capture, so the next job finds
        the capturing bank incomplete. After a long capture only three of four ring slots are whole.
@@ -149,11 +161,47 @@ built yet says so, and its rule stands in the specification for the unit that wi
      - Each bank tracks its valid samples and antenna. A job that needs a new snapshot searches the
        frozen bank when its antenna and count match and waits otherwise. Four-snapshot windows start at
        the ring's write pointer.
-     - Not built. The rule is in the specification and the case in the test plan.
+     - ``acq_ctl_freeze``, ``acq_ctl_capture``, ``acq_four_after_long`` (long), ``acq_short_follow``
+       (a new-snapshot job that comes before its capture is complete waits for it)
    * - R2-5
      - Forty tiles of 1,024 phases cover 40,960 phases, but the code has 40,920 quarter-chip phases, so
        the last tile's cells 984 to 1,023 repeat phases 0 to 39 and a peak there competes with itself.
      - serious
      - The tracker and the noise mean ignore the last tile's 40 surplus cells, and code-phase distance
        is taken modulo 40,920.
-     - Not built. The rule is in the specification and the case in the test plan.
+     - ``acq_backend_surplus``, ``acq_backend_wrap``, ``acq_array_last_block``, ``acq_phase_edges``
+   * - R3-1
+     - Ten partials zero-padded to 16 points leave sidelobes of a strong peak three or more fine bins
+       away, outside the two-bin exclusion zone, and each becomes an entry at the peak's code phase. The
+       run with the negated partials makes them stronger, so for one strong signal peak1/peak2 can be as
+       low as 8.7 (a sidelobe 9.4 dB below the peak).
+     - minor
+     - None in the design. Keep t2 below 8.7 (0x0880 in 8.8 format) when you search for a single
+       signal.
+     - ``acq_present_absent``, ``acq_backend_plain`` (t2 of 2), ``top_search_absent`` (known issue in
+       survey, a runner-up three fine bins away at a ratio of 2.6)
+   * - R3-2
+     - In survey, when every lane loads at once, each loaded code sits at a short-refill seam and the
+       replica asks on every cycle, the first refills land within 142 cycles of the load, while the
+       first lookup may come as soon as 128 cycles (``LOAD_WAIT``) after it.
+     - serious
+     - ``LOAD_WAIT`` is 144 cycles, and the channel manager gives every START at least that lead over
+       its apply slot.
+     - ``codegen_fetch_stress`` (that case, with no lookup missing its chips)
+   * - R3-3
+     - A new-snapshot job waits until the capturing bank holds its snapshots and freezes it then, so
+       the manager knows the window's n0 only when the capture was complete as the job was taken. The
+       predicted phase of a narrow three-block search does not hold for a later window.
+     - minor
+     - The manager asks for a narrow search only when no job or antenna change has disturbed the
+       capture for the job's snapshots, and searches every code block otherwise. Back-to-back
+       reacquisitions therefore take about 40 passes per coarse bin and snapshot.
+     - ``mgr_reacq_all`` (against an engine model that takes each job at once), ``top_reacq`` (long)
+   * - R3-4
+     - The carrier filter clears ``acc_accel`` when the coherent interval changes instead of rescaling
+       it, which leaves a transient under acceleration. A loop narrowed from 10 Hz at 10 ms to 0.5 Hz at
+       100 ms in one step rings for tens of seconds.
+     - minor
+     - None in the design. Narrow the loop in steps (10 ms at 10 Hz, then 20 ms at 4 Hz, then 100 ms
+       at 0.5 Hz) and let each step settle.
+     - ``loop_coherent``, ``loop_jitter_coherent`` (long)

@@ -171,8 +171,99 @@ and the outcome. Where the order is free, the table says so.
      - Both take effect. The ring is full when advancing the allocation index (the write index plus
        the entries written but not yet answered) would make it equal to the read index seen in that
        cycle.
-   * - Code-store reads of several lanes
-     - Round-robin, and no lane's chip buffer runs dry under the worst arbitration.
+   * - Code-store reads of several lanes and of the acquisition replica
+     - Grants rotate round-robin over all clients, the replica included (7 clients in survey, 3 in
+       lite), so a held request is granted within that many cycles. A primary and a secondary read are
+       never granted in the same cycle. A first lookup comes at least 144 cycles (``LOAD_WAIT``) after
+       its load, when every refill it needs has landed.
+   * - Synchronizer reads of the secondary store and reads of the lanes or the replica
+     - Both are served. The synchronizer has its own read multiplexer, so it is never refused and never
+       delays the other clients.
+   * - Loop command, sync result and dump offered to the loop engine at one beat start
+     - The loop command is taken first, then the sync result, then the dump, one per beat. The order of
+       acceptance is the order of processing.
+   * - Host rate write (``CMD_COMMIT.RATES``) and a loop update for one channel
+     - Both pass through the loop engine's ordered input. The rates are stored as the channel's waiting
+       host rates and go out with the update of the first dump that finds them due, which applies at the
+       written sample, or at the dump's own apply sample when the written one has passed. A later rate
+       write replaces one that is still waiting. A rate write with a stale generation is ignored.
+   * - Sync result and a change of its channel's generation
+     - A STOP or INIT offered at the same beat start is taken first. A result whose generation is no
+       longer live, whose channel is stopped, or whose channel is not waiting for a result is dropped
+       and counted in ``LOOP_SYNC_STALE.COUNT``. A side-peak step or a loss of lock before the channel
+       is synchronized has the same effect on a result still out. The synchronizer itself never drops
+       a request and passes stale generations through.
+   * - A write of ``LOOP_SYNC_CTRL.THRESHOLD`` or ``MARGIN`` while a search is queued or runs
+     - The values in force when the search ends are used. Change them only while no request is queued
+       or in progress.
+   * - Internal release, result handoff, reacquisition prediction and host command ready for the
+       channel manager in one cycle
+     - They enter the manager's pipeline in that order. A host command and a command raised in hardware
+       for the same channel are decided in order of arrival, by the manager's rules for the channel's
+       state and generation.
+   * - Result handoff to a named channel and a host START of that channel
+     - The one that arrives second finds the channel active. A host START is then refused, counted in
+       ``MGR_STATUS.ERROR_COUNT`` and reported in ``IRQ_STATUS.CMD_ERROR``. A handoff is refused with a
+       ``NO_CHANNEL`` event.
+   * - STARTs to several channels of one lane in a burst
+     - They are booked in command order and applied ``LOAD`` samples apart (49 in survey, 21 in lite).
+       No START is late, and eight handoffs to one lane apply within 371 samples in survey and 163 in
+       lite.
+   * - Host job push to a full job queue
+     - The push is dropped, counted in ``MGR_JOBS.REFUSED_COUNT`` and reported in
+       ``IRQ_STATUS.JOB_REFUSED``. The jobs already queued keep their order.
+   * - Reacquisition search and the head of the host job queue, both waiting for the acquisition
+       engine
+     - The reacquisition search goes first. A host job leaves the queue only in a cycle in which the
+       engine is ready, and pending channels are served round-robin, starting after the channel served
+       last.
+   * - Loss events of several channels at once
+     - A current loss of a channel with the reacquire bit sets that channel's pending bit, so no
+       request is lost, and every such channel is searched once and then restarted or released. A
+       channel without the bit is released with a ``RELEASED`` event.
+   * - Loss event of a channel whose reacquisition request waits or whose search runs
+     - A loss event counts only when its generation is the channel's, the channel is active and no
+       decision changes the generation in the same cycle. Otherwise it is stale and dropped. The loop
+       engine sends one loss event per generation, because a lost channel stays lost until its next
+       INIT.
+   * - STOP or RELEASE of a channel while its reacquisition request waits or its search runs
+     - The command raises the generation and clears the pending and searching bits. A waiting request
+       is never searched, and a channel stopped during its search is never restarted. The search result
+       is stale and is only reported as a ``RESULT`` event.
+   * - Events from the result, loss and decision sources in one cycle
+     - Each source has a one-event holding register, and the holding registers enter the event queue one
+       per cycle, losses first. An event that finds its holding register full is dropped and counted in
+       ``MGR_EVENTS.DROP_COUNT``.
+   * - ``EVENT_POP`` and a new event in one cycle
+     - The pop drops the oldest event, and the event window shows the next one from the following
+       cycle. An event that reaches a full queue is dropped and counted in ``MGR_EVENTS.DROP_COUNT``.
+       Every event that enters the queue sets ``IRQ_STATUS.MGR_EVENT``.
+   * - A job choosing its snapshot bank and a hint for another antenna
+     - The job's antenna decides what the capturing bank captures while the job chooses its bank. The
+       hint decides it at all other times.
+   * - A job that freezes the capturing bank while the search array still reads the other bank
+     - Capture into a bank is held from the moment a pass on it is offered until the array has finished
+       every pass it took on it. The newly capturing bank then starts later, and its count starts from
+       the first sample after the hold.
+   * - Search array writes and back-end reads of one partial-sum buffer
+     - They never meet. The array takes a pass only into a buffer whose ``buf_free`` bit is high and
+       that it has not claimed, and the back end keeps the bit low until it has read the buffer. The
+       checker asserts both.
+   * - 1PPS steer write (``PPS_STEER``) near a pulse
+     - The held settings are taken at the first pulse end at or after the write. A write during a pulse
+       or in the cycle of its end applies at that pulse's end, and a later write at the end of the next
+       pulse. The written time is used only when its sample is at least two samples after the sample of
+       the pulse end, otherwise the next pulse follows from the last one with the new period and
+       correction. A later write before the pulse end replaces an earlier one. A steer write has no
+       effect while the output is disabled, and clearing ``enable`` drops a write not yet taken.
+   * - Time mark while an earlier mark is pending
+     - ``TMARK_STATUS.COUNT`` increments and ``IRQ_STATUS.TIME_MARK`` is set as for every mark.
+       ``OVERRUN`` is set and the first stamp is kept. A mark in the cycle of the acknowledge is
+       stamped and pending, with ``OVERRUN`` clear.
+   * - Write of a blanking threshold or enable in the middle of a sample
+     - The blanker copies both fields in the ``slot_start`` cycle of every sample. The values in force
+       in the ``slot_start`` cycle of sample n decide samples n + 1 and later, so a change never splits
+       a sample or its blank count.
 
 .. include:: spec/registers.rst
 

@@ -2,11 +2,21 @@
 B1C baseband specification
 ###############################
 
-The baseband tracks BeiDou B1C signals from one or two antennas in hardware loops and writes
-measurements, tracking records with soft symbols, and raw samples to host memory. Everything from the
-sample FIFOs onward runs on the core clock. The ports, registers and host-memory formats are in the
-interface document. This document gives the behaviour behind them, to the precision that a reference
-model needs.
+The baseband searches for BeiDou B1C signals from one or two antennas, starts a tracking channel on
+every signal it finds and tracks it in hardware loops. It writes measurements, tracking records with
+soft symbols, correlator dumps of channels that host software tracks, and raw samples to host memory.
+
+The acquisition engine searches one satellite per job over code phase and Doppler on snapshots of
+decimated samples. The channel manager starts a channel from every passing result whose job asks for
+a handoff, with exact integer arithmetic and no work by the host, and it restarts channels that lose
+lock through reacquisition searches. Once a channel is locked on 10 ms dumps, the secondary-code
+synchronizer finds its secondary phase and the polarity of its carrier. From then on the loop engine
+tracks the carrier in four quadrants and can integrate the pilot coherently over 20 to 100 ms. The
+lite build also drives a steered 1PPS output and stamps a time-mark input.
+
+Everything from the sample FIFOs onward runs on the core clock. The ports, registers and host-memory
+formats are in the interface document. This document gives the behaviour behind them, to the
+precision that a reference model needs.
 
 The signal is the one of "Analysis on BDS B1C Signal Interface", section 1 (signal characteristics)
 and section 2 (ranging codes). The data component is sine BOC(1,1) at 1/4 of the power. The pilot
@@ -53,8 +63,12 @@ each build picks its package.
    * - 1PPS output and time-mark input
      - no
      - yes
+   * - Search hypotheses per pass
+     - 1,024
+     - 1,024
 
-A third package, used only for layout, is the survey build reduced to one lane (8 channels).
+A third package, used only for layout, is the survey build reduced to one lane (8 channels) and to
+128 search hypotheses per pass.
 
 Sample time
 ===========
@@ -66,7 +80,8 @@ core reset has n = 0. All times in the block are sample numbers: dumps, updates,
 and timestamps. If antenna 0 stops, sample time stops and every channel freezes.
 
 Channel state has one writer per field. The loop engine writes the NCO rates, the subcarrier offset,
-the secondary-index adjustment and the channel status. The channel manager writes start, stop,
+the secondary-index adjustment and the channel status, and a host rate write for a channel in
+streaming mode passes through the loop engine as well. The channel manager writes start, stop,
 antenna and generation. Every update and dump carries the channel generation, and a unit that sees a
 stale generation discards the item and counts it. Dumps are processed in the order they occurred,
 ordered by sample, then lane, then slot.
@@ -74,23 +89,7 @@ ordered by sample, then lane, then slot.
 Units not in this release
 =========================
 
-The following units of the architecture are not built. Their rules are stated here so that the units
-that are built already respect them.
-
-* The acquisition engine (snapshots, the 1,024-hypothesis array, the FFT back end, the top-four
-  tracker). Its rules from the design review are these. A peak in an edge fine bin is reported at the
-  edge frequency shared by the two adjacent tiles, after comparing that bin in both. The frequency part
-  of the exclusion zone and of the alias rule is two fine bins. Each snapshot bank tracks its valid
-  samples and antenna, a job that needs a new snapshot searches the frozen bank when its antenna and
-  count match and waits otherwise, and four-snapshot windows start at the ring's write pointer. The
-  last code tile's 40 surplus cells (phases 40,920 to 40,959) are ignored by the tracker and the noise
-  mean, and code-phase distance is taken modulo 40,920.
-* The secondary-code synchronizer and its own read port on the 3,607-bit store. Until it exists, the
-  Costas phase ambiguity of the PLL is not resolved, so the polarity bit and the sign of the soft
-  symbols are those of the loop's own lock point.
-* Serving the reacquisition bitmap. The channel manager keeps the bitmap, but nothing searches for
-  its channels yet.
-* Correlator-dump streaming and run-time blanking thresholds beyond the present register.
+Every unit of the architecture is built in this release.
 
 .. include:: spec/frontend.rst
 
@@ -100,6 +99,14 @@ that are built already respect them.
 
 .. include:: spec/loop.rst
 
+.. include:: spec/loop_verification.rst
+
+.. include:: spec/sync.rst
+
+.. include:: spec/acq.rst
+
 .. include:: spec/mgr.rst
+
+.. include:: spec/timing.rst
 
 .. include:: spec/meas.rst

@@ -9,7 +9,9 @@ and the loop engine's testbench were written without reading the RTL bodies.
 Every test is registered in a ``tests.mk`` file beside it and runs in both builds under the simulator
 and under Verilator, with the bound checkers on. Seeds have readable names (``amber``). A run passes
 only when the simulator exits with status 0 and the test's closing line reports at least one check
-and no failure. Every testbench has a cycle watchdog.
+and no failure. Every testbench has a cycle watchdog. The design starts every run from random state.
+The tests of the acquisition engine and of its search array also run in the reduced layout build
+(``pnr``, 128 hypotheses).
 
 Models
 ------
@@ -42,6 +44,15 @@ Models
        correlated noise at a set C/N0
    * - NumPy models (``dv/py``)
      - Correlation shapes, the PLL jitter bound from linearized theory and a floating-point DLL model
+   * - Acquisition model (``dv/py/acq_model.py``)
+     - Decimated B1C samples, the jobs of each test and the expected peaks from a floating-point
+       search of the same snapshots, written before the run
+   * - Unit reference models of the acquisition array and back end
+     - The array's partials from its own Legendre table, code NCO and wipe table, and the back end's
+       FFT, bin powers, tracker and ratio tests written from the specification
+   * - Synchronizer and timing reference models
+     - Every secondary-code score as a correlation of signs with chips from the model's own Legendre
+       sequence, and the 1PPS schedule and time-mark stamps stepped once per cycle
 
 Tests
 -----
@@ -70,6 +81,9 @@ Tests
      - A level step that blanks most samples must lower the gain (case R2-2)
    * - ``fe_decimator``
      - Decimator output bit-exact against a direct-form model, group delay
+   * - ``fe_blank_runtime``
+     - Blanking lowered, raised and switched off on a random cycle of a slot under pulsed interference,
+       every slot sample and blank count against the model's ``slot_start`` rule
    * - ``codegen_store``
      - Both Legendre stores against a direct residue set, fill time, arbitration, reset in mid-fill
    * - ``codegen_fetch_points``
@@ -77,7 +91,10 @@ Tests
    * - ``codegen_fetch_sweep_w``, ``codegen_fetch_sweep_p``
      - Every w and every p of the primary and secondary codes against the Weil definition
    * - ``codegen_fetch_stress``, ``codegen_fetch_jump``
-     - Six fetch units at full lookup rate, worst-case loads, chip and secondary jumps
+     - Six fetch units at full lookup rate, every buffer at a short-refill seam at once, chip and
+       secondary jumps
+   * - ``codegen_fetch_period``
+     - Continuous lookups over a whole code period, the corner code included
    * - ``lane_taps``
      - Every tap against the model on random samples and a B1C-like signal, dump labels
    * - ``lane_nco_sum``
@@ -102,16 +119,117 @@ Tests
      - Pull-in and lock, loss of lock, reset, edge cases and side-peak recovery
    * - ``loop_jitter``
      - PLL and DLL jitter at 45 dB-Hz against the NumPy bounds
+   * - ``loop_sync``
+     - Three channels on a random secondary index synchronize, then secondary labels, polarity,
+       four-quadrant carrier and soft-symbol signs against the signal
+   * - ``loop_sync_gen``
+     - Restarts while a request waits in the engine and in the synchronizer (old results dropped as
+       stale), and a failed result followed by a retry
+   * - ``loop_coherent``
+     - 20 ms and 100 ms coherent sums across the secondary wrap from 1799 to 0, every closing
+       ``coherent_disc`` against the testbench's sum, lock held
+   * - ``loop_stream``
+     - A streaming channel driven by host rate writes inside, before and after the next dump's window,
+       a dump record and an update per dump, a closed-loop channel alongside
+   * - ``loop_jitter_coherent`` (long)
+     - PLL jitter with 20 ms and 100 ms coherent integration against linearized theory
+   * - ``sync_random``
+     - Sixty requests with random codes, offsets, polarities, counts and flip rates, every result field
+       against a correlation model, while every other client reads the stores
+   * - ``sync_corners``
+     - Windows across chip 1,799, store-end pointers, corner codes, counts of 0, 1, 2, 128 and 200,
+       thresholds at and above N, and the search time
+   * - ``sync_queue``
+     - Ten requests with results held back, so the request port stalls, then results in order
+   * - ``sync_reset``
+     - Reset in mid-search with a request queued, no result from before it, a request in the first
+       cycle after it
+   * - ``acq_ctl_capture``, ``acq_ctl_freeze``
+     - Capture following the hint, count restarts, waiting and freezing jobs, reuse of the frozen bank,
+       capture held while the array reads, against the testbench's own capture model
+   * - ``acq_ctl_order``
+     - Pass order and fields for wrapping block ranges, clamped counts and an even bin count
+   * - ``acq_ctl_counters``
+     - Counters, ``busy`` and ``job_active`` with a clear in mid-job, one ``done_event`` per result
+   * - ``acq_array_pass``, ``acq_array_last_block``, ``acq_array_doppler``
+     - Every partial of every hypothesis against the model, on a random block, on the last block with
+       its surplus cells, and with code Doppler of both signs
+   * - ``acq_array_back_to_back``, ``acq_array_buffer_wait``, ``acq_array_reset``
+     - Pass-to-pass gap, a pass waiting for a busy buffer, reset in mid-pass and a pass in the first
+       cycle after it
+   * - ``acq_backend_plain``, ``acq_backend_offset``, ``acq_backend_flip``
+     - Bin powers, final sums and results exactly against the model, for a peak on a fine bin, 30 Hz off
+       a bin and with a sign flip at the code epoch
+   * - ``acq_backend_edge``, ``acq_backend_tie``
+     - Peaks on coarse-bin edges seen in two tiles, and equal tiles merged with the higher tile
+       labelling the peak
+   * - ``acq_backend_wrap``, ``acq_backend_surplus``
+     - Code-phase wrap from 40,919 to 0 and loud surplus cells in the last block
+   * - ``acq_backend_four``, ``acq_backend_absent``
+     - Four peaks in order with a fifth merged, and noise alone failing the ratio tests
+   * - ``acq_backend_buffers``, ``acq_backend_reset``
+     - Two passes queued, buffer reuse and a stalled result, reset while the FFT runs
+   * - ``acq_present_absent``
+     - A present satellite passes and an absent code on the same frozen snapshot fails, the peak and
+       n0 against the floating-point model and the signal
+   * - ``acq_sign_flip``, ``acq_fine_30hz``
+     - A secondary sign change inside the snapshot, and a Doppler 30 Hz off a fine bin
+   * - ``acq_coarse_edge``, ``acq_coarse_alias``, ``acq_bin_480hz``
+     - Doppler on a coarse-bin edge, a weaker alias in the tile searched first, and 480 Hz above a
+       coarse centre (case R2-1)
+   * - ``acq_wipe_image``
+     - A tile wiped at a multiple of 125 Hz, where an image of a coarse wipe table would fold onto the
+       peak's fine bin
+   * - ``acq_short_follow``
+     - A new-snapshot job right behind a one-snapshot job, before its capture is complete, waits for it
+   * - ``acq_four_after_long`` (long)
+     - A four-snapshot job after a capture longer than the ring (case R2-4)
+   * - ``acq_phase_edges``
+     - Peaks at code phase 20 and at the end of the code, with a block range that wraps
+   * - ``acq_code_doppler``
+     - Code phase with a carrier Doppler of 4 kHz of either sign
+   * - ``acq_busy_counters``, ``acq_reset_mid_job``
+     - Counters against the testbench's counts with random result backpressure, reset in mid-job and
+       the next job answered
+   * - ``acq_busy_target`` (long)
+     - Array busy over two eleven-bin, four-block jobs against the 90 % target
+   * - ``mgr_job_refuse``
+     - A push to a full queue refused and counted, queue order, the hint following the head
+   * - ``mgr_commands``
+     - Rate write, settings, a move at its sample, a refused START, RELEASE
    * - ``mgr_handoff``
-     - Start phase against an exact integer model and a double-precision model
-   * - ``mgr_control``
-     - Generations, refusals, moves, loss of lock with and without reacquisition, all channels at once
-   * - ``mgr_timing``
-     - 1PPS edges and time-mark capture
+     - Host starts bit for bit against the exact integer model, wrap corners, offset limits
+   * - ``mgr_result_handoff``
+     - Search results at every n0 fraction corner and at Doppler and code-phase edges, the start within
+       0.01 chip and one rate step, lowest free channel, named channel, no free channel, events
+   * - ``mgr_handoff_burst``
+     - Eight results for the channels of one lane, none late, 49 samples apart in survey and 21 in lite
+   * - ``mgr_reacq_all``
+     - Every channel loses lock at once and is searched once, then restarted or released, the prediction
+       inside the searched blocks, narrow searches only with a fresh window, events queued or dropped
+   * - ``mgr_reacq_stop``
+     - Stop and release while the request waits and while the search runs, stale results dropped
+   * - ``mgr_reset``
+     - Reset with commands, jobs and a reacquisition in flight, ports low in reset and in the first
+       cycle after it
+   * - ``timing_pps``
+     - Random periods, widths and first times in both polarities, a single pulse, a zero width, a
+       disable in mid-pulse
+   * - ``timing_steer``
+     - Steer writes during a pulse, in the cycle of its end, one cycle after it and between pulses, and
+       a written time in the past, every edge time and width against the model
+   * - ``timing_mark``
+     - Forty marks at random times, stamps, counts, events, overrun and acknowledge
+   * - ``timing_reset``
+     - Reset in mid-pulse with a mark pending, then the output enabled and a mark stamped in the first
+       cycle after it
    * - ``regfile_map``
      - Reset value, write mask and source of every register
    * - ``regfile_race``
      - Read and write in one cycle, clear racing an event, commit while busy, access after reset
+   * - ``regfile_strobes``
+     - Every write-only strobe, the job window and push, the event window and the new interrupt bits at
+       the offsets of the C header
    * - ``meas_latch``
      - Epoch scheduling, record contents and missed epochs
    * - ``dma_rings``
@@ -133,7 +251,37 @@ Tests
    * - ``top_random_init``
      - The tops started from a random state
    * - ``top_lock`` (long), ``top_sustained`` (long)
-     - Lock on generated satellites, and the 30 ms sustained-correlation target
+     - Lock on generated satellites (known issue), and the 30 ms sustained-correlation target
+   * - ``top_search_lock`` (long)
+     - A host search job of one code block and three coarse bins on a 45 dB-Hz satellite, its peak
+       against the generator, the handoff to the lowest free channel bit for bit against the handoff
+       rules, the start within a quarter chip and 62.5 Hz of the generator, and pull-in to lock
+   * - ``top_search_absent``
+     - A job for a code that no satellite uses fails the ratio tests and starts no channel, and a
+       present code on the same frozen snapshot passes with its peak on the generator's phase (known
+       issue in survey)
+   * - ``top_job_queue``
+     - Eight jobs fill the queue while the engine is disabled, a ninth push is refused with the count,
+       the status bit and the interrupt, and the eight are answered in order once it is enabled
+   * - ``top_reacq`` (long)
+     - Four locked channels lose lock together with reacquisition set, and each one is searched and
+       then restarted or released, with none left pending
+   * - ``top_sec_sync`` (long)
+     - A channel started on a wrong secondary index synchronizes, then every record's secondary index,
+       polarity and soft-symbol sign match the generator and the code phase is right over the whole
+       secondary period
+   * - ``top_move``
+     - A tracking channel moved to antenna 1 in the middle of an interval keeps its phase bit for bit,
+       with taps that mix both antennas across the move (survey), and a move refused in lite
+   * - ``top_pps``, ``top_time_mark``
+     - 1PPS edges over nine shortened seconds with a steered pulse, corrections at second boundaries and
+       a steer with a past time, and time-mark stamps, overrun and acknowledge (lite)
+   * - ``top_blanking``
+     - Blanking threshold set, lowered and raised under pulsed interference, counts against the samples
+       sent, per antenna
+   * - ``top_stream``
+     - A streaming channel tracked by a testbench loop through rate writes, the phase at every epoch
+       against the sum of the written rates, one dump record per dump in order, and narrowed taps
 
 Invariants and corner cases
 ---------------------------
@@ -153,11 +301,25 @@ Invariants and corner cases
    * - p = 10243 wrap with w = 5121
      - ``codegen_fetch_points``
    * - Secondary code wrapping from chip 1799 during a coherent sum
-     - Not covered. Coherent sums beyond 10 ms are not built
+     - ``loop_coherent``
    * - A symbol or secondary-code sign change inside a snapshot
-     - Not covered. The acquisition engine is not built
+     - ``acq_sign_flip``, ``acq_backend_flip``
    * - Doppler on a coarse-bin edge
-     - Not covered. The acquisition engine is not built
+     - ``acq_coarse_edge``, ``acq_bin_480hz``, ``acq_backend_edge``
+   * - Loss of lock on every channel at once with reacquisition set
+     - ``mgr_reacq_all``, ``top_reacq``
+   * - A stop or release while a reacquisition waits or its search runs
+     - ``mgr_reacq_stop``
+   * - A sync result for a channel restarted while its request is out
+     - ``loop_sync_gen``
+   * - A 1PPS steer write in the cycle of a pulse end
+     - ``timing_steer``
+   * - A time mark while one is pending
+     - ``timing_mark``, ``top_time_mark``
+   * - A blanking threshold written inside a sample
+     - ``fe_blank_runtime``
+   * - A push into a full job queue
+     - ``mgr_job_refuse``, ``top_job_queue``
    * - A code epoch on the measurement sample
      - ``lane_capture_epoch``, ``top_track``
    * - A double-estimator started on a BOC side peak
@@ -177,8 +339,8 @@ Targets
      - ``make test-long`` (``top_sustained``)
      - Lane late counts, FIFO overflow counts and the loop engine's worst latency read back at the end
    * - Search array busy at least 90 %
-     - none
-     - Not built
+     - ``make test-long`` (``acq_busy_target``)
+     - ``accum_cycles`` over ``active_cycles`` over two eleven-bin, four-block jobs
    * - PLL phase jitter within 1.3 times linearized theory at 45 dB-Hz
      - ``make test-loop_jitter``
      - Standard deviation of the true phase error over the locked part of the run against
@@ -188,15 +350,191 @@ Targets
      - Standard deviation of the true code error against the NumPy DLL model with the same loop. The
        test sets the DLL to 2 Hz, because at 0.5 Hz the code has not settled within the 3 s window
 
+Running the tests
+-----------------
+
+Each unit folder has one testbench, and the tops share one (``tb_top``). A testbench is built once per
+build and simulator, and each run picks its test with ``+test=NAME``. The tests of a testbench sit in
+their own named blocks, so their names do not clash, and a test's processes start only when the
+testbench runs that test. The code generator's fetch tests keep one harness each, because the harness
+takes the number of fetch units as a parameter. Each harness runs its clock only for its own test.
+
+You register a testbench and its tests in the unit's ``tests.mk``:
+
+.. code-block:: make
+
+   BENCHES += lane
+   lane_FILES := dv/unit/lane/lane.f
+   lane_TOP := tb_lane
+   lane_BUILDS := survey lite
+   lane_RANDOM_INIT := kg_lane_array kg_codegen
+
+   TESTS += lane_taps
+   lane_taps_BENCH := lane
+   lane_taps_SEEDS := amber birch
+
+The modules in ``<bench>_RANDOM_INIT`` start from random values in the simulator. Verilator starts the
+whole testbench from random values. A test can also set these variables:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Variable
+     - Effect
+   * - ``<test>_LONG := 1``
+     - The test runs in ``make test-long`` only
+   * - ``<test>_LONG_SEEDS``
+     - Further seeds, run in ``make test-long`` only
+   * - ``<test>_KNOWN := 1``, ``<test>_KNOWN_<simulator> := 1``
+     - A failure is counted as a known issue and does not fail the target
+   * - ``<test>_NEEDS``, ``<test>_FLAGS``
+     - Files made before the run and plusargs of the run, with ``%`` standing for the build
+   * - ``<test>_BUILDS``
+     - Builds of the test, if fewer than those of its testbench
+
+The make targets are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Runs
+   * - ``make test``
+     - Every test that is not long, on each of its seeds, in each build under both simulators
+   * - ``make test-long``
+     - The long tests, and the top-level tests on their third seed (``cedar``)
+   * - ``make test-NAME``
+     - One test on its seeds
+   * - ``make benches``
+     - Builds every testbench without running it
+   * - ``make list-tests``
+     - Lists the tests with their testbench, builds and seeds
+
+Tests with random stimulus run on a second seed (``birch``) in ``make test``. The tests that run for
+millions of cycles (``lane_full_scale``, ``top_lock`` and ``top_sustained``) stay on ``amber`` in
+``make test-long``.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages it uses, checks that every tool is on ``PATH`` and runs ``make ci``
+(lint, test, elab and mutants) with one job per core. It fails on a missing tool, a testbench that
+does not build, a run that crashes or ends without its closing line, and a mutant that survives and is
+not listed in ``dv/mutants/open.tsv``. It runs with an empty ``HOME``.
+
+The figures below were taken on the tree before the acquisition engine, the synchronizer and their
+tests were added. ``make test`` now has about 690 runs, among them the acquisition tests at full size
+in the simulator and the new top-level tests, several of which capture a 10 ms snapshot first. Its
+time on a 2-core machine has not been measured, and it may exceed the 120 minutes that continuous
+integration allows there.
+
+The last full run was taken on a shared 8-core machine with its load average near 25, with two jobs
+(``CI_JOBS=2``), so its wall times are upper bounds for a 2-core machine of its own. The processor
+time is the better measure of the work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - Wall time
+     - Processor time
+   * - ``make lint`` and ``make test`` (368 runs, 20 Verilator builds)
+     - 62.6 min
+     - 63.7 min
+   * - Top-level Verilator build, lite and survey (part of the above)
+     - 15.2 and 19.3 min
+     - not taken apart
+   * - ``make elab``
+     - 1.4 s
+     - not taken apart
+   * - ``make mutants`` (two copies at once, 30 rows)
+     - 3.3 min
+     - 7.6 min
+
+The processor time of lint, test and mutants, spread over two cores, gives about 36 minutes, and over
+eight cores about 9 minutes. The survey top's Verilator build takes about 8 minutes of processor time
+on one core and sets the least wall time of ``make test``. The run was made with the code generator's
+tests already in one testbench. Of its runs, 307 passed, 20 failed as registered known issues and 41
+failed. Forty of these were mended afterwards and passed when run again: the DMA testbench lacked its
+include folder, and Verilator refused a reference from a task into a generate loop of the code
+generator's store test. The last is ``mgr_timing`` in the survey build under Verilator, a test that
+the channel manager's new testbench no longer has. All 28 mutant rows that are neither waived nor open
+were killed, M03 after a second run once the runner followed its moved line. Before the change,
+continuous integration took about 35 minutes on eight cores.
+
+Mutants
+-------
+
+Every row of ``dv/mutants/mutants.tsv`` is a deliberate test bug, planted in a copy of the sources and
+never in the product. ``make mutants`` runs each row's test in both builds on its seeds under the
+simulator. A mutant is killed only by a failed check or the cycle watchdog, never by a build error or
+the wall-clock limit. If edits above a row's line moved it, the runner takes the line with the row's
+text nearest to its line number, and it counts the row as gone when no line has that text.
+
+The rows that needed new checks, and the rows that are not killed, are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Row
+     - Test
+     - What catches it, or why it stands
+   * - M02
+     - ``meas_latch``
+     - A skipped epoch must have been less than three samples ahead when the latch became free, and
+       grids with periods of two and three samples land epochs exactly three samples ahead
+   * - M05
+     - ``dma_raw``
+     - The search for a decimated sample is bounded, so the fault fails checks and then the cycle
+       watchdog, where the test used to loop in zero simulated time
+   * - M18
+     - ``regfile_race``
+     - Write data offered while the previous write still holds its data, and write data offered
+       before its address
+   * - M15
+     - ``mgr_reacq_all``
+     - A loss event of a current channel must set its reacquisition bit and lead to a search
+   * - M32
+     - ``acq_ctl_capture``
+     - The samples of every pass must come from the bank's antenna
+   * - M12, M33
+     - waived
+     - Equivalent, as ``dv/mutants/open.tsv`` explains
+   * - M38, M39
+     - open
+     - No catching test yet, as ``dv/mutants/open.tsv`` explains
+
+Row M16 left the table because the reworked channel manager no longer has its line. Rows M31 to M36
+were drawn for the acquisition engine and the secondary-code synchronizer, and rows M37 to M40 for the
+timing unit, the dump records and the run-time blanking threshold. The runner counts a mutant as
+killed when a run prints an error line or a closing count with a failure, or when the watchdog fires.
+
 Results
 -------
 
-``make test`` passes in both builds under both simulators, with these registered known issues:
-``loop_pullin`` (DLL bandwidth mapping, both simulators) and ``top_track``, ``top_reset`` and
-``top_random_init`` under Verilator only (a register read is never accepted). ``make test-long``
-passed ``top_sustained`` in both builds in the simulator. ``top_lock`` fails and is registered as a
-known issue. ``loop_pullin`` hands over with a 0.12 chip code error, the worst residual of the
-quarter-chip search grid, because the BOC(1,1) prompt is at a tenth of its peak at 0.3 chip.
+Of the tests in ``make test``, every one that is not a registered known issue passed in both builds
+under both simulators in a run of ``make test`` on the tree before the last timing and wipe-table
+changes, except runs that were stopped before they finished (the top-level tests of that run were
+not all reached). ``top_search_absent`` failed in survey as registered. The register reads that were
+never accepted under Verilator in ``top_track``, ``top_reset`` and ``top_random_init`` came from the
+register host model, which drove its outputs on the rising clock edge. It now drives and samples at
+the falling edge, and these tests pass under Verilator.
+
+The long tests were run one at a time. ``acq_busy_target`` passes in survey, lite and the reduced
+build with the 32-entry wipe table, at 96.6 % array busy (99.5 % in the reduced build).
+``top_search_lock`` passes in lite and fails in survey, where the channel stays in pull-in without
+PLL lock after 90 ms at 45 dB-Hz, and ``top_lock`` fails in the same way. ``top_reacq`` was changed
+to wait the lock-count delay of the loop specification before a loss of lock, and that version has
+not run to its end. ``top_sec_sync``, ``top_sustained`` and ``top_stream_rates`` under Verilator were
+not run on this release. ``loop_jitter_coherent`` passed in both builds on ``amber``.
+
+The mutants of the acquisition engine, the synchronizer, the manager's M15 and the new rows M37 to
+M40 were run by hand. M31, M32, M34, M35, M36, M37 and M40 are killed, and M33, M38 and M39 survive
+as listed in ``dv/mutants/open.tsv``.
 
 Not run yet
 -----------

@@ -152,7 +152,7 @@ wiped sample is w = x × (c\ :sub:`k` − j s\ :sub:`k`), that is
 w\ :sub:`I` = x\ :sub:`I` c\ :sub:`k` + x\ :sub:`Q` s\ :sub:`k` and
 w\ :sub:`Q` = x\ :sub:`Q` c\ :sub:`k` − x\ :sub:`I` s\ :sub:`k`. This is the
 lane's sign convention, so a carrier above nominal is wiped by a positive
-rate. Because |c\ :sub:`k`| + |s\ :sub:`k`| is at most 11, each rail of w lies
+rate. Because the sum of the magnitudes of c\ :sub:`k` and s\ :sub:`k` is at most 11, each rail of w lies
 within ±33 and is carried in ``WIPED_W`` = 7 bits. The table costs 0.02 dB of
 correlation against an exact wipe.
 

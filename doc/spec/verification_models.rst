@@ -30,6 +30,11 @@ sqrt(10^(x/10)) and the noise has RMS sqrt(fs/2) per rail. The lite build's real
 plus real noise of the same RMS, which the front end's mix by n mod 4 returns to baseband. Antenna 1 can be given a
 delay and an offset of its sampling instant.
 
+Pulsed interference can be added to both rails: a pulse of ``pulse_width`` samples starts every ``pulse_period``
+samples of each antenna, with a level in units of the noise RMS taken in turn from ``pulse_levels``. With the noise
+switched off, a level of 11/6 gives survey code 5 (level 11) and 16/6 gives the clipped level 15, and 1.5 gives the
+lite magnitude 3, so the blanked samples follow exactly from the samples sent.
+
 ``truth(satellite, antenna, k)`` returns, for sample k of an antenna, the code phase (chip, fraction, millisecond,
 secondary index and chip), the data symbol, the carrier phase in cycles, the Doppler and the code rate.
 
@@ -85,6 +90,12 @@ sample plus the apply delay. From these it gives, bit for bit:
 * the sample of the next dump, which is the first sample after a millisecond boundary (pull-in) or a code epoch
   (10 ms mode).
 
+A MOVE is recorded as a sample from which the channel reads the other antenna, with the NCO untouched, so the taps
+of an interval that spans the move mix both antennas. A synchronizer result is recorded as an offset added to the
+secondary index after the apply sample of the update that carries it. A channel started by a handoff takes its
+START from the search result through the handoff rules of the channel manager, and a streaming channel takes its
+rate steps from the rates that the test writes, each at its apply sample.
+
 ``kg_tap_model`` repeats the lane's arithmetic (carrier table, chips, subcarriers and the seven taps) on the samples
 that were sent, so the prompt taps of every tracking record are checked exactly.
 
@@ -106,9 +117,9 @@ early-minus-late envelope discriminator on the BOC(1,1) correlation, each times 
 Tests
 -----
 
-====================  ======================================================================================
+===================== ====================================================================================================
 Test                  What it checks
-====================  ======================================================================================
+===================== ====================================================================================================
 ``top_smoke``         a read in the first cycle after reset, identity registers, an unmapped address, the code
                       generator's ready flag and interrupt, the sample counter rate, and in lite the time mark
                       and the 1PPS period and width
@@ -125,16 +136,28 @@ Test                  What it checks
                       polarity is taken from the pilot prompt and the true secondary chip
 ``top_sustained``     (long) every channel for 30 ms with 50% write backpressure: no drop, no late update, no
                       overflow, worst loop latency and every record in order
-====================  ======================================================================================
+``top_search_lock``   (long) a host search job, its peak against the generator, the handoff START bit for bit,
+                      the start within a quarter chip and 62.5 Hz of the generator, and pull-in to lock
+``top_search_absent`` an absent code fails and starts nothing, a present code on the same snapshot passes
+``top_job_queue``     a push into a full queue refused with count, status and interrupt, results in order
+``top_reacq``         (long) loss of lock on four channels at once, each searched and restarted or released
+``top_sec_sync``      (long) synchronization from a wrong secondary index, then labels, polarity, symbols and
+                      the code phase over the whole secondary period against the generator
+``top_move``          a move to antenna 1 in mid-interval with the phase and taps bit for bit (survey), a
+                      refused move (lite)
+``top_pps``           1PPS edges, widths and count over nine shortened seconds with steering (lite)
+``top_time_mark``     time-mark stamps within one core cycle, overrun, acknowledge and interrupt (lite)
+``top_blanking``      blank counts under pulsed interference across threshold changes, per antenna
+``top_stream``        a testbench loop on streamed dump records, rate writes and measurements bit for bit
+===================== ====================================================================================================
 
 Running the tests
 -----------------
 
-``dv/tb/tests.mk`` registers the tests. ``make test`` runs the first five in both builds under both simulators, and
-``make test-long`` runs ``top_lock`` and ``top_sustained``. Verilator runs every test from a random initial state.
-The team simulator does so for ``top_random_init`` when the make include maps its ``RANDOM_INIT`` setting (the
-module name ``kg_tb_dut``) to the simulator's two-state random start. A test takes ``+seed_name=WORD``, and
-``top_lock`` also takes ``+max_ms=N``.
+``dv/tb/tests.mk`` registers the tests. ``make test`` runs every test that is not long in both builds under both
+simulators, and ``make test-long`` runs the long ones and the first five on a third seed. Every run of either
+simulator starts the design from a random initial state. A test takes ``+seed_name=WORD``, and
+``top_lock``, ``top_search_lock``, ``top_sec_sync`` and ``top_reacq`` also take ``+max_ms=N``.
 
 Simulation rate
 ---------------
