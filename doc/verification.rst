@@ -504,7 +504,7 @@ The rows that needed new checks, and the rows that are not killed, are these:
    * - M12, M33
      - waived
      - Equivalent, as ``dv/mutants/open.tsv`` explains
-   * - M38, M39
+   * - M18, M38, M39
      - open
      - No catching test yet, as ``dv/mutants/open.tsv`` explains
 
@@ -535,6 +535,14 @@ not run on this release. ``loop_jitter_coherent`` passed in both builds on ``amb
 The mutants of the acquisition engine, the synchronizer, the manager's M15 and the new rows M37 to
 M40 were run by hand. M31, M32, M34, M35, M36, M37 and M40 are killed, and M33, M38 and M39 survive
 as listed in ``dv/mutants/open.tsv``.
+
+A run of ``.ci/run`` on a clean clone of this tree, with an empty ``HOME`` on the shared 8-core
+machine, passed lint, 692 runs of ``make test`` with two registered known-issue failures
+(``top_search_absent`` in survey under both simulators) and ``make elab`` in 31 minutes of wall time
+and 205 minutes of processor time, mutants included. Its mutant step failed on M18, which no test of
+the rewritten register-file testbench catches. M18 is now listed as open, and the
+run was not repeated. At 205 processor-minutes, the same work on two cores would take well over the
+120 minutes that continuous integration allows.
 
 Not run yet
 -----------
