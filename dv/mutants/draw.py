@@ -110,8 +110,8 @@ def main():
 
     # Draw half from control lines, and fill from the other kind where one runs short
     half = args.count // 2
-    control_drawn = shuf(control, args.seed) if control else []
-    other_drawn = shuf(other, args.seed) if other else []
+    control_drawn = shuf(control, args.seed)
+    other_drawn = shuf(other, args.seed)
     take_other = min(half, len(other_drawn))
     take_control = min(args.count - take_other, len(control_drawn))
     take_other = min(args.count - take_control, len(other_drawn))
