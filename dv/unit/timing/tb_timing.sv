@@ -283,8 +283,8 @@ module tb_timing;
     $display("%s: %s: %0d edges and %0d widths checked", test_name, label, actual_edges.size(), actual_widths.size());
   endfunction
 
-  // Start the output with a first time some samples ahead
-  task automatic start_pps(int ahead, int period, int correction, int width, bit polarity);
+  // Start the output with a first time some samples ahead, at a random cycle unless one is given
+  task automatic start_pps(int ahead, int period, int correction, int width, bit polarity, int first_cycle = -1);
     pps_cfg.enable = 1'b0;
     model_state = MODEL_OFF;
     tick();
@@ -292,6 +292,7 @@ module tb_timing;
     pps_cfg.polarity = polarity;
     pps_cfg.first_sample = sample_now + SAMPLE_N_W'(ahead);
     pps_cfg.cycle = CYCLE_IN_SLOT_W'(random_range(0, int'(CPS) - 1));
+    if (first_cycle >= 0) pps_cfg.cycle = CYCLE_IN_SLOT_W'(first_cycle);
     pps_cfg.period = 32'(period);
     pps_cfg.correction = 16'(correction);
     pps_cfg.width = 16'(width);
@@ -407,6 +408,21 @@ module tb_timing;
     check(ambiguous == 0, "a written time fell between the rules");
     stop_pps();
     compare_edges("steering");
+    test_carry();
+  endtask
+
+  // Corrections whose cycles complete the first pulse's cycle to exactly one sample
+  task automatic test_carry();
+    int period;
+    int correction;
+    for (int first_cycle = 1; first_cycle < int'(CPS); first_cycle++) begin
+      period = random_range(20, 40);
+      correction = int'(CPS) - first_cycle + random_range(-3, 3) * int'(CPS);
+      start_pps(random_range(3, 10), period, correction, random_range(1, 30), first_cycle[0], first_cycle);
+      ticks(period * int'(CPS) * 3 + 200);
+      stop_pps();
+      compare_edges($sformatf("carry from cycle %0d, correction %0d", first_cycle, correction));
+    end
   endtask
 
   // Time marks at random times, with overrun and acknowledge
