@@ -62,12 +62,13 @@ $(OUT)/bench/%/status: $(BENCH_SOURCES)
 	  $($(call field,1,$*)_FILES) $(@D) "$($(call field,1,$*)_RANDOM_INIT)"
 
 # Runs reuse the testbench. A test's NEEDS files are made first, and % in NEEDS and FLAGS stands for the build
+# A test with <test>_FOUR_STATE := 1 starts from unknown values in the simulator that has them (Verilator runs two-state)
 $(foreach r,$(ALL_RUNS),$(eval $(OUT)/runs/$(r).result: $(OUT)/bench/$(call run_bench,$(r))/status \
   $(subst %,$(call field,2,$(r)),$($(call field,1,$(r))_NEEDS))))
 
 $(OUT)/runs/%.result:
 	@mkdir -p $(@D)
-	@$(RUN_TEST) $(call field,1,$*) $(call field,2,$*) $(call field,3,$*) $(call field,4,$*) \
+	@FOUR_STATE="$($(call field,1,$*)_FOUR_STATE)" $(RUN_TEST) $(call field,1,$*) $(call field,2,$*) $(call field,3,$*) $(call field,4,$*) \
 	  $($($(call field,1,$*)_BENCH)_TOP) $(OUT)/bench/$(call run_bench,$*) $(OUT)/runs \
 	  "$($($(call field,1,$*)_BENCH)_RANDOM_INIT)" \
 	  "$(subst %,$(call field,2,$*),$($(call field,1,$*)_FLAGS)) $($(call field,1,$*)_FLAGS_$(call field,4,$*))" | tee $@.tmp; \

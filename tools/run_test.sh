@@ -11,6 +11,10 @@ bench_dir=$6
 out=$7
 random_modules=$8
 extra=${9:-}
+four_state=${FOUR_STATE:-}
+
+# Only the simulator has a four-state mode
+[ "$simulator" = poppy ] || four_state=
 
 seed=$(printf '%s' "$seed_name" | cksum | cut -d' ' -f1)
 run_dir=$out/$test_name.$build.$seed_name.$simulator
@@ -18,7 +22,7 @@ rm -rf "$run_dir"
 mkdir -p "$run_dir"
 log=$run_dir/log
 
-echo "run $test_name build=$build seed=$seed_name simulator=$simulator"
+echo "run $test_name build=$build seed=$seed_name simulator=$simulator${four_state:+ four-state}"
 if [ "$(cat "$bench_dir/status" 2>/dev/null)" != ok ]; then
   { echo "testbench not built: $bench_dir"; tail -n 20 "$bench_dir/build.log" 2>/dev/null; } > "$log"
   status=1
@@ -26,15 +30,18 @@ else
   case $simulator in
     poppy)
       # Start the design from random two-state values, as Verilator does
-      two_state=()
+      two_state=("--two-state=random:$seed")
       for module in $random_modules; do
         two_state+=(--two-state-module "$module")
       done
-      if [ ${#two_state[@]} -eq 0 ]; then
+
+      # Leave a four-state test's registers unknown until its reset
+      [ "$four_state" = 1 ] && two_state=()
+      if [ "$four_state" != 1 ] && [ ${#two_state[@]} -eq 1 ]; then
         echo "no design module named for a random start" > "$log"
         status=1
       else
-        poppy sim -f "$bench_dir/files.f" --top "$top" --seed "$seed" "--two-state=random:$seed" "${two_state[@]}" \
+        poppy sim -f "$bench_dir/files.f" --top "$top" --seed "$seed" "${two_state[@]}" \
           "+test=$test_name" "+seed_name=$seed_name" $extra > "$log" 2>&1
         status=$?
       fi
