@@ -541,6 +541,9 @@ module kg_loop_tb_env;
     record = track_record_t'(data);
     ch = int'(record.channel);
     records_total++;
+
+    // Refuse unknown bits in any field, which only a four-state run can show
+    check(!$isunknown(data), $sformatf("record with unknown bits: %h", data));
     check(record.entry_type == ENTRY_TYPE_TRACK || record.entry_type == ENTRY_TYPE_DUMP, $sformatf(
           "record entry type %0h", record.entry_type));
     if (ch >= NUM_CHANNELS) begin

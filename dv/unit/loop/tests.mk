@@ -52,9 +52,11 @@ TESTS += loop_coherent
 loop_coherent_BENCH := loop
 loop_coherent_SEEDS := amber birch
 
+# The simulator runs the streaming test in four states, so that an unknown bit in a record fails it
 TESTS += loop_stream
 loop_stream_BENCH := loop
 loop_stream_SEEDS := amber birch
+loop_stream_FOUR_STATE := 1
 
 # A 0.5 Hz loop at 100 ms needs 30 s of signal to settle and measure, about three minutes in Verilator
 TESTS += loop_jitter_coherent
