@@ -312,6 +312,153 @@ module tb_regfile;
 
   endtask
 
+  // Write data offered ahead of its address, while the earlier write still holds its own
+  task automatic test_write_ahead(int writes);
+    logic [31:0] config_value[NUM_MAP_REGS];
+    logic [31:0] bank_value[MAX_CHANNELS][16];
+    bit bank_written[MAX_CHANNELS][16];
+    int rw_regs[$];
+    logic [15:0] addr[$];
+    logic [31:0] data[$];
+    logic [3:0] strb[$];
+    int target[$];
+    int bank_channel[$];
+    int bank_word[$];
+    map_entry_t e;
+    logic [31:0] byte_mask;
+    logic [31:0] value;
+    int channel;
+    int word;
+    int w_accepted;
+    int responses;
+    int bad_resp;
+    int bad;
+    int bank_writes;
+    bit w_handshake;
+    bit aw_handshake;
+
+    // Start from the reset values
+    bus_idle();
+    status_clear();
+    do_reset();
+    foreach (latched[k]) latched[k] = '0;
+    for (int k = 0; k < NUM_MAP_REGS; k++) begin
+      config_value[k] = map_reset(k);
+      e = map_entry(k);
+      if (e.access == ACC_RW) rw_regs.push_back(k);
+    end
+    foreach (bank_written[c, w]) bank_written[c][w] = 1'b0;
+
+    // Draw the writes, a quarter of them to whole bank words, which start unknown
+    bank_writes = 0;
+    for (int n = 0; n < writes; n++) begin
+      data.push_back($urandom());
+      if ($urandom_range(3) == 0) begin
+        channel = $urandom_range(NUM_CHANNELS - 1);
+        word = $urandom_range(15);
+        target.push_back(-1);
+        addr.push_back(KG_CHAN_BANK_BASE + 16'(channel * KG_CHAN_BANK_STRIDE + word * 4));
+        strb.push_back(4'hF);
+        bank_writes++;
+      end else begin
+        target.push_back(rw_regs[$urandom_range(rw_regs.size() - 1)]);
+        e = map_entry(target[n]);
+        channel = 0;
+        word = 0;
+        addr.push_back(e.offset);
+        strb.push_back(($urandom_range(1) == 0) ? 4'hF : 4'($urandom()));
+      end
+      bank_channel.push_back(channel);
+      bank_word.push_back(word);
+    end
+
+    // Drive each channel on its own
+    w_accepted = 0;
+    responses = 0;
+    bad_resp = 0;
+    fork
+
+      // Offer data back to back
+      begin
+        @(negedge clk);
+        for (int n = 0; n < writes; n++) begin
+          s_axil_wvalid = 1'b1;
+          s_axil_wdata  = data[n];
+          s_axil_wstrb  = strb[n];
+          do begin
+            w_handshake = s_axil_wready;
+            @(negedge clk);
+          end while (!w_handshake);
+          w_accepted = n + 1;
+        end
+        s_axil_wvalid = 1'b0;
+      end
+
+      // Offer each address after its data
+      begin
+        for (int n = 0; n < writes; n++) begin
+          while (w_accepted <= n) @(negedge clk);
+          repeat ($urandom_range(0, 4)) @(negedge clk);
+          s_axil_awvalid = 1'b1;
+          s_axil_awaddr  = addr[n];
+          do begin
+            aw_handshake = s_axil_awready;
+            @(negedge clk);
+          end while (!aw_handshake);
+          s_axil_awvalid = 1'b0;
+        end
+      end
+
+      // Take responses at random
+      begin
+        while (responses < writes) begin
+          @(negedge clk);
+          s_axil_bready = ($urandom_range(2) != 0);
+          if (s_axil_bvalid && s_axil_bready) begin
+            responses++;
+            if (s_axil_bresp != AXI_RESP_OKAY) bad_resp++;
+          end
+        end
+        @(negedge clk);
+        s_axil_bready = 1'b0;
+      end
+    join
+    check(bad_resp == 0, $sformatf("data ahead: %0d writes answered with an error", bad_resp));
+    $display("data ahead: %0d writes done, %0d of them to bank words", writes, bank_writes);
+
+    // Apply the writes to the model in order
+    for (int n = 0; n < writes; n++) begin
+      if (target[n] < 0) begin
+        bank_value[bank_channel[n]][bank_word[n]] = data[n];
+        bank_written[bank_channel[n]][bank_word[n]] = 1'b1;
+      end else begin
+        e = map_entry(target[n]);
+        byte_mask = {{8{strb[n][3]}}, {8{strb[n][2]}}, {8{strb[n][1]}}, {8{strb[n][0]}}};
+        if (e.present) begin
+          config_value[target[n]] = (config_value[target[n]] & ~byte_mask) | (data[n] & byte_mask & e.mask);
+        end
+      end
+    end
+
+    // Compare registers, outputs and bank words with the model
+    walk_reads(config_value, "data ahead");
+    check_config(config_value, "data ahead");
+    bad = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int w = 0; w < 16; w++) begin
+        if (!bank_written[c][w]) continue;
+        read_ok(KG_CHAN_BANK_BASE + 16'(c * KG_CHAN_BANK_STRIDE + w * 4), value);
+        if (value !== (bank_value[c][w] & BANK_MASKS[w])) begin
+          bad++;
+          if (bad < 5) begin
+            $display("  bank %0d word %0d read %h, expected %h", c, w, value, bank_value[c][w] & BANK_MASKS[w]);
+          end
+        end
+      end
+    end
+    check(bad == 0, $sformatf("data ahead: %0d bank words differ", bad));
+  endtask
+
   task automatic test_race();
     logic [31:0] data;
     logic [31:0] status_after;
@@ -504,6 +651,9 @@ module tb_regfile;
     join
     read_ok(KG_REG_MEAS_PERIOD, data);
     check(resp == AXI_RESP_OKAY && data == 32'h0BAD_F00D, "write presented at the end of a one-cycle reset");
+
+    // Write data ahead of its address
+    test_write_ahead(300);
 
   endtask
 
