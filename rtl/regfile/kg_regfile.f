@@ -1,2 +1,4 @@
+rtl/regfile/kg_regfile_pkg.sv
 rtl/regfile/kg_regfile_banks.sv
+rtl/regfile/kg_regfile_read_mux.sv
 rtl/regfile/kg_regfile.sv
