@@ -33,6 +33,7 @@ module kg_loop_filter
     output logic signed [            ACC_W-1:0] acc_freq_next,
     output logic signed [            ACC_W-1:0] acc_accel_next,
     output logic signed [      CARR_RATE_W-1:0] carr_rate,
+    output logic signed [      DISC_W+COEF_W:0] prop_product,
     output logic        [      CODE_RATE_W-1:0] code_rate,
     output logic        [      CODE_RATE_W-1:0] code_base_init
 );
@@ -84,6 +85,7 @@ module kg_loop_filter
   assign aid_rate = init ? init_carr_rate : carr_rate;
   assign accel_into_freq = acc_accel_next >>> ACCEL_SHIFT;
 
+  assign prop_product = pll_prop;
   assign pll_freq_wide = ACC_W'(pll_freq);
   assign pll_accel_wide = ACC_W'(pll_accel);
 

@@ -73,6 +73,10 @@ module kg_loop_track
   localparam int SLL_PROD_W = DISC_W + COEF_W + 5;
   localparam logic signed [SUBC_OFS_W-1:0] QUARTER_PERIOD = 32'sh4000_0000;
   localparam logic signed [SUBC_OFS_W-1:0] HALF_PERIOD = 32'sh8000_0000;
+  localparam int PROP_W = DISC_W + COEF_W + 1;
+  localparam int PUSH_W = PROP_W + 16;
+  localparam int PUSH_SHIFT = 32;
+  localparam logic [15:0] SAMPLES_PER_MS = 16'(SAMPLE_RATE_HZ / 1000);
 
   // Host rates must apply before the next dump can send its update, so the window is just under 1 ms
   localparam int HOST_WINDOW_SAMPLES = SAMPLE_RATE_HZ / 1000 - 64;
@@ -165,6 +169,11 @@ module kg_loop_track
   logic signed [ACC_W-1:0] acc_freq_next;
   logic signed [ACC_W-1:0] acc_accel_next;
   logic signed [CARR_RATE_W-1:0] carr_rate;
+  logic signed [PROP_W-1:0] prop_product;
+  logic signed [PROP_W:0] push_high;
+  logic signed [PROP_W:0] push_low;
+  logic signed [PUSH_W-1:0] push_sum;
+  logic signed [DISC_W-1:0] prev_disc_next;
 
   logic [CODE_RATE_W-1:0] code_base_init;
   logic [STAT_W-1:0] mean_next;
@@ -280,6 +289,7 @@ module kg_loop_track
       .acc_freq_next   (acc_freq_next),
       .acc_accel_next  (acc_accel_next),
       .carr_rate       (carr_rate),
+      .prop_product    (prop_product),
       .code_rate       (result_code_rate),
       .code_base_init  (code_base_init)
   );
@@ -487,6 +497,21 @@ module kg_loop_track
       end
     end
 
+    // Take the proportional push of the next millisecond out of the FLL reference phase
+    if (step[5]) begin
+      push_high <= $signed(prop_product[PROP_W-1:16]) * $signed({1'b0, SAMPLES_PER_MS});
+      push_low  <= $signed({1'b0, prop_product[15:0]}) * $signed({1'b0, SAMPLES_PER_MS});
+    end
+
+    if (step[6]) begin
+      push_sum <= (PUSH_W'(push_high) <<< 16) + PUSH_W'(push_low);
+    end
+
+    if (step[7]) begin
+      prev_disc_next <= pll_disc;
+      if (row.sub_dump && !hold) prev_disc_next <= pll_disc - DISC_W'(push_sum >>> PUSH_SHIFT);
+    end
+
     // Subcarrier loop on the divider's first result
     if (step[11]) begin
       sll_product <= quotient * $signed({1'b0, row.cfg.sll_k1});
@@ -582,7 +607,7 @@ module kg_loop_track
         row_next.acc_freq            <= acc_freq_next;
         row_next.acc_accel           <= acc_accel_next;
         row_next.code_base           <= row.code_base;
-        row_next.prev_disc           <= pll_disc;
+        row_next.prev_disc           <= prev_disc_next;
         row_next.prev_valid          <= !switch_long;
         row_next.cn0_mean            <= switch_long ? mean_rescaled : mean_next;
         row_next.cn0_deviation       <= switch_long ? deviation_rescaled : deviation_next;

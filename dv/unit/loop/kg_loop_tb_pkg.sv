@@ -931,7 +931,8 @@ package kg_loop_tb_pkg;
       end
       detector(record_cn0 >= int'(cfg.cn0_lock_min), count_code, code_lock);
       prev_valid = 1'b1;
-      prev_disc = pll_disc;
+      prev_disc  = pll_disc;
+      if (sub_dump && !hold) prev_disc = pll_disc - int'((p1 * SAMPLES_PER_MS) >>> 32);
 
       // Soft symbol under the current mode
       signed_data = polarity ? -data_i : data_i;
