@@ -1071,4 +1071,76 @@ package kg_loop_tb_pkg;
     endfunction
   endclass
 
+  // Pull-in of one channel in floating point, from the specified carrier filter and lock detectors
+  class kg_pullin_model;
+    loop_cfg_t cfg;
+    real       cn0_hz;
+    int        apply_delay;
+
+    function new(loop_cfg_t cfg, real cn0_dbhz, int apply_delay);
+      this.cfg = cfg;
+      this.cn0_hz = $pow(10.0, cn0_dbhz / 10.0);
+      this.apply_delay = apply_delay;
+    endfunction
+
+    // Samples from the start to the first dump with PLL lock, or -1 within the limit
+    function longint lock_samples(real phase_error, int first_interval, int limit_dumps, kg_loop_rng rng);
+      real    phase = phase_error;
+      longint acc_freq = 0;
+      longint acc_accel = 0;
+      longint rate_old = 0;
+      longint rate_new = 0;
+      longint elapsed = 0;
+      int     prev = 0;
+      bit     prev_valid = 1'b0;
+      int     pll_average = 8192;
+      int     pll_count = 0;
+      bit     pll_lock = 1'b0;
+      int     limit = (cfg.lock_count == 0) ? 1 : int'(cfg.lock_count);
+      for (int k = 0; k < limit_dumps; k++) begin
+        int     count = (k == 0) ? first_interval : SAMPLES_PER_MS;
+        int     early = (k == 0) ? 0 : apply_delay;
+        real    step_old = -real'(rate_old) / TWO_POW_32;
+        real    step_new = -real'(rate_new) / TWO_POW_32;
+        real    amplitude = $sqrt(2.0 * cn0_hz * real'(count) / SAMPLE_RATE);
+        real    mid;
+        real    re;
+        real    im;
+        int     e;
+        int     e_f;
+        longint p1;
+
+        // Interval at the old rate for the apply delay, then at the new one
+        mid = phase + step_old * real'(early) + step_new * real'(count - early) / 2.0;
+        phase = phase + step_old * real'(early) + step_new * real'(count - early);
+        re = amplitude * $cos(2.0 * PI * mid) + rng.normal();
+        im = amplitude * $sin(2.0 * PI * mid) + rng.normal();
+        e = fold_angle(int'($atan2(im, re) / (2.0 * PI) * 65536.0));
+        e_f = prev_valid ? fold_angle(e - prev) : 0;
+
+        // Carrier filter with the FLL terms of pull-in
+        p1 = longint'(e) * longint'(cfg.pll_k1);
+        acc_accel += longint'(e) * longint'(cfg.pll_k3) + longint'(e_f) * longint'(cfg.fll_k2) * 256;
+        acc_freq += longint'(e) * longint'(cfg.pll_k2) + longint'(e_f) * longint'(cfg.fll_k1) * 256 + (acc_accel >>> 7);
+        rate_old = rate_new;
+        rate_new = (acc_freq + (p1 <<< 8) + (64'sd1 <<< 23)) >>> 24;
+
+        // PLL lock detector
+        pll_average = pll_average + (((e < 0 ? -e : e) - pll_average) >>> 4);
+        step_detector(pll_average <= 4096, limit, pll_count, pll_lock);
+        prev = e - int'((p1 * SAMPLES_PER_MS) >>> 32);
+        prev_valid = 1'b1;
+        elapsed += count;
+        if (pll_lock) return elapsed;
+      end
+      return -1;
+    endfunction
+
+    static function void step_detector(bit good, int limit, ref int count, ref bit flag);
+      count = good ? ((count >= limit) ? limit : count + 1) : ((count == 0) ? 0 : count - 1);
+      if (count == limit) flag = 1'b1;
+      else if (count == 0) flag = 1'b0;
+    endfunction
+  endclass
+
 endpackage

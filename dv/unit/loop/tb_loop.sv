@@ -11,6 +11,7 @@ module tb_loop;
   kg_loop_tb_env env ();
 
   `include "loop_pullin.svh"
+  `include "loop_lock_time.svh"
   `include "loop_loss.svh"
   `include "loop_burst.svh"
   `include "loop_restart.svh"
@@ -28,7 +29,7 @@ module tb_loop;
   // Stop when +test names no test of this testbench
   initial begin
     case (kg_tb_test_pkg::test_name())
-      "loop_pullin", "loop_loss", "loop_burst", "loop_restart", "loop_costas", "loop_reset", "loop_edges",
+      "loop_pullin", "loop_lock_time", "loop_loss", "loop_burst", "loop_restart", "loop_costas", "loop_reset", "loop_edges",
           "loop_sidepeak", "loop_jitter", "loop_sync", "loop_sync_gen", "loop_coherent", "loop_stream",
           "loop_jitter_coherent":
       ;

@@ -8,6 +8,10 @@ TESTS += loop_pullin
 loop_pullin_BENCH := loop
 loop_pullin_SEEDS := amber birch
 
+TESTS += loop_lock_time
+loop_lock_time_BENCH := loop
+loop_lock_time_SEEDS := amber birch
+
 TESTS += loop_loss
 loop_loss_BENCH := loop
 loop_loss_SEEDS := amber birch
