@@ -296,10 +296,11 @@ Angles are reduced to a half cycle by
      - ``fold(theta(P))``, the Costas error
      - 2^-16 cycle, range ±0.25 cycle
    * - ``fll_disc`` e\ :sub:`f`
-     - ``fold(e_p - e_p,prev)`` when the previous live dump of the channel had
-       the same dump length (``prev_valid``), else 0. This equals
-       atan2(cross, dot) of consecutive prompts reduced to a half cycle, so
-       secondary-code flips do not disturb it
+     - ``fold(e_p - r_prev)`` when the previous live dump of the channel had
+       the same dump length (``prev_valid``), else 0. r\ :sub:`prev` is the
+       reference phase that the previous dump stored (see `Carrier loop`_).
+       The fold reduces the step to a half cycle, so secondary-code flips do
+       not disturb it
      - 2^-16 cycle per dump interval
    * - ``dll_disc`` e\ :sub:`d`
      - ``sign(|E| - |L|) * min(floor(2^15 * abs(|E| - |L|) / (|E| + |L|)),
@@ -360,6 +361,23 @@ because truncating the two parts separately leaves a dead band of up to two
 rate LSB, which a 0.5 Hz loop at 100 ms cannot tolerate. On a dump that does not close a coherent interval, and on
 every dump in streaming mode, the filter holds: the accumulators keep their
 values and ``carr_rate`` repeats the rate in force.
+
+Every live dump stores a reference phase r for the next dump's e\ :sub:`f`.
+On a 1 ms sub-dump on which the filter runs rather than holds, r takes out
+the phase that the proportional term adds over the next millisecond. On every
+other dump, r is e\ :sub:`p`.
+
+.. code-block:: text
+
+   r = e_p - ((P1 * S) >>> 32)      S = 40,920 in survey, 16,368 in lite (samples per ms)
+
+With this, e\ :sub:`f` measures the signal's frequency against ``acc_freq``
+rather than against the NCO rate, so the FLL terms leave the proportional term
+to pull the phase. If e\ :sub:`f` took the plain step of e\ :sub:`p`, the FLL
+terms would build up a frequency offset that cancels the proportional term. A
+channel that starts a quarter cycle from a Costas point would then hold its
+phase error until the slow integrator removed it, which can take hundreds of
+milliseconds.
 
 The coefficients are normalized to T = 1 ms. With the sample rate fs,
 K\ :sub:`r` = 2^32 / fs rate LSB per hertz, a PLL noise bandwidth B\ :sub:`n`,

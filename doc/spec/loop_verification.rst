@@ -86,6 +86,13 @@ Tests
        ``TRACK_LOCKED`` on a code epoch dump, and every later dump must be a
        full code period with ``ms_idx`` 9. The last ten dumps must have a
        carrier error under 0.05 cycle and a code error under 0.05 chip.
+   * - ``loop_lock_time``
+     - Four channels start at 45 dB-Hz on the true code phase and rate with
+       carrier phase errors of 0.2, -0.22, 0.24 and -0.17 cycle, and lock
+       count 10. Each must set PLL lock no later than the slowest of 200 trials
+       of a floating-point pull-in model (``kg_pullin_model``) of the carrier
+       filter and PLL lock detector, started from the same phase error and
+       first interval, and must then reach ``TRACK_LOCKED``.
    * - ``loop_loss``
      - Two channels lock, then one signal is removed. That channel must go to
        ``TRACK_LOST`` within 800 ms with one loss event of its generation and
