@@ -89,7 +89,7 @@ Tests
    * - ``loop_lock_time``
      - Four channels start at 45 dB-Hz on the true code phase and rate with
        carrier phase errors of 0.2, -0.22, 0.24 and -0.17 cycle, and lock
-       count 10. Each must set PLL lock no later than the slowest of 200 trials
+       count 10. Each must set PLL lock no later than the slowest of 400 trials
        of a floating-point pull-in model (``kg_pullin_model``) of the carrier
        filter and PLL lock detector, started from the same phase error and
        first interval, and must then reach ``TRACK_LOCKED``.

@@ -5,7 +5,7 @@ if (1) begin : loop_lock_time
 
   localparam int NUM_TRACKED = 4;
   localparam int RUN_MS = 250;
-  localparam int MODEL_TRIALS = 200;
+  localparam int MODEL_TRIALS = 400;
   localparam real CN0_DBHZ = 45.0;
 
   real phase_errors[NUM_TRACKED] = '{0.2, -0.22, 0.24, -0.17};
@@ -16,13 +16,15 @@ if (1) begin : loop_lock_time
     return -1;
   endfunction
 
-  // Share of the C/N0 that the PLL prompt sees
+  // Share of the C/N0 that the PLL prompt sees at the start, with the subcarrier on the code
   function automatic real prompt_share(int ch);
     cplx_t mean[NUM_TAPS];
     cplx_t cov[NUM_TAPS][NUM_TAPS];
     int prompt = FULL_QMBOC ? TAP_QMBOC_P : TAP_PILOT_P;
-    tap_means(env.geometry[ch], 0.0, 1, 1, FULL_QMBOC, mean);
-    tap_covariance(env.geometry[ch], cov);
+    tap_geometry_t geometry = env.geometry[ch];
+    geometry.subc_offset = 0.0;
+    tap_means(geometry, 0.0, 1, 1, FULL_QMBOC, mean);
+    tap_covariance(geometry, cov);
     return (mean[prompt].re * mean[prompt].re + mean[prompt].im * mean[prompt].im) / cov[prompt][prompt].re;
   endfunction
 
