@@ -55,9 +55,11 @@ module kg_lane_nco
 );
 
   localparam int LATE_W = 8;
-  localparam int CORR_W = 42;
   localparam int PART_W = CARR_RATE_W + 6;
+  localparam int SUM_W = 44;
+  localparam int STEP_W = SUM_W - CARR_PHASE_W;
   localparam int CHIP_OFS_W = 12;
+  localparam int HALF_N_W = SAMPLE_N_W / 2;
   localparam logic [CHIP_IDX_W-1:0] LAST_CHIP = CHIP_IDX_W'(PRIMARY_LEN - 1);
   localparam logic [SEC_IDX_W-1:0] LAST_SEC = SEC_IDX_W'(SECONDARY_LEN - 1);
 
@@ -70,36 +72,70 @@ module kg_lane_nco
     logic                 sub_dump;
   } pending_cmd_t;
 
+  typedef struct packed {
+    logic              due;
+    logic              late;
+    logic [LATE_W-1:0] lateness;
+  } apply_check_t;
+
+  // Compare a sample with an apply sample in two halves
+  // The halves are subtracted apart and joined by their flags, as a 48-bit carry chain missed the clock.
+  function automatic apply_check_t check_apply(input sample_n_t now, input sample_n_t apply);
+    logic [HALF_N_W:0] low;
+    logic [HALF_N_W-1:0] high;
+    logic borrow;
+    logic negative;
+    logic high_zero;
+    logic saturated;
+    low = {1'b0, now[HALF_N_W-1:0]} - {1'b0, apply[HALF_N_W-1:0]};
+    high = now[SAMPLE_N_W-1:HALF_N_W] - apply[SAMPLE_N_W-1:HALF_N_W];
+    borrow = low[HALF_N_W];
+    if (borrow) begin
+      negative  = (high == '0) || (high[HALF_N_W-1] && high != {1'b1, {(HALF_N_W - 1) {1'b0}}});
+      high_zero = (high == HALF_N_W'(1));
+    end else begin
+      negative  = high[HALF_N_W-1];
+      high_zero = (high == '0);
+    end
+    saturated = !high_zero || (low[HALF_N_W-1:LATE_W] != '0);
+    check_apply.due = !negative;
+    check_apply.late = !high_zero || (low[HALF_N_W-1:0] != '0);
+    check_apply.lateness = saturated ? '1 : low[LATE_W-1:0];
+  endfunction
+
   // Per-channel state arrays
-  nco_state_t                      state_q                [CHANNELS_PER_LANE];
-  logic                            active_q               [CHANNELS_PER_LANE];
-  gen_t                            gen_q                  [CHANNELS_PER_LANE];
-  logic         [   ANTENNA_W-1:0] antenna_q              [CHANNELS_PER_LANE];
-  logic         [   SPACING_W-1:0] code_spacing_q         [CHANNELS_PER_LANE];
-  logic         [   SPACING_W-1:0] subc_spacing_q         [CHANNELS_PER_LANE];
-  logic                            sub_dump_q             [CHANNELS_PER_LANE];
-  chan_status_t                    status_q               [CHANNELS_PER_LANE];
-  logic                            starting_q             [CHANNELS_PER_LANE];
+  nco_state_t                      state_q             [CHANNELS_PER_LANE];
+  logic                            active_q            [CHANNELS_PER_LANE];
+  gen_t                            gen_q               [CHANNELS_PER_LANE];
+  logic         [   ANTENNA_W-1:0] antenna_q           [CHANNELS_PER_LANE];
+  logic         [   SPACING_W-1:0] code_spacing_q      [CHANNELS_PER_LANE];
+  logic         [   SPACING_W-1:0] subc_spacing_q      [CHANNELS_PER_LANE];
+  logic                            sub_dump_q          [CHANNELS_PER_LANE];
+  chan_status_t                    status_q            [CHANNELS_PER_LANE];
+  logic                            starting_q          [CHANNELS_PER_LANE];
 
   // Pending registers
-  logic                            cmd_full_q             [CHANNELS_PER_LANE];
-  gen_t                            cmd_gen_q              [CHANNELS_PER_LANE];
-  sample_n_t                       cmd_apply_q            [CHANNELS_PER_LANE];
-  pending_cmd_t                    cmd_q                  [CHANNELS_PER_LANE];
-  logic                            loop_full_q            [CHANNELS_PER_LANE];
-  gen_t                            loop_gen_q             [CHANNELS_PER_LANE];
-  sample_n_t                       loop_apply_q           [CHANNELS_PER_LANE];
-  loop_update_t                    loop_q                 [CHANNELS_PER_LANE];
+  logic                            cmd_full_q          [CHANNELS_PER_LANE];
+  gen_t                            cmd_gen_q           [CHANNELS_PER_LANE];
+  sample_n_t                       cmd_apply_q         [CHANNELS_PER_LANE];
+  pending_cmd_t                    cmd_q               [CHANNELS_PER_LANE];
+  logic                            loop_full_q         [CHANNELS_PER_LANE];
+  gen_t                            loop_gen_q          [CHANNELS_PER_LANE];
+  sample_n_t                       loop_apply_q        [CHANNELS_PER_LANE];
+  loop_update_t                    loop_q              [CHANNELS_PER_LANE];
 
   // Slot sequencer
   logic                            seq_valid;
   slot_t                           seq_slot;
+  slot_t                           seq_next_slot;
   sample_n_t                       seq_sample_n;
   cplx_sample_t [NUM_ANTENNAS-1:0] seq_sample;
+  sample_n_t                       seq_cmd_apply;
+  sample_n_t                       seq_loop_apply;
 
   // Stage A
-  sample_n_t                       a_cmd_diff;
-  sample_n_t                       a_loop_diff;
+  apply_check_t                    a_cmd_check;
+  apply_check_t                    a_loop_check;
   logic                            a_cmd_due;
   logic                            a_loop_due;
 
@@ -139,12 +175,8 @@ module kg_lane_nco
   logic                            b_start;
   logic                            b_loop_stale;
   logic                            b_loop_take;
-  logic signed  [   CARR_RATE_W:0] b_cmd_carr_factor;
-  logic signed  [   CODE_RATE_W:0] b_cmd_code_factor;
   logic signed  [   CARR_RATE_W:0] b_loop_carr_factor;
   logic signed  [   CODE_RATE_W:0] b_loop_code_factor;
-  logic         [      LATE_W-1:0] b_cmd_factor_lateness;
-  logic         [      LATE_W-1:0] b_loop_factor_lateness;
 
   // Stage C
   logic                            c_valid;
@@ -162,14 +194,16 @@ module kg_lane_nco
   logic                            c_restart;
   logic                            c_sec_apply;
   logic         [   SEC_IDX_W-1:0] c_sec_adjust;
-  logic signed  [      PART_W-1:0] c_cmd_carr_low;
-  logic signed  [      PART_W-1:0] c_cmd_carr_high;
-  logic signed  [      PART_W-1:0] c_cmd_code_low;
-  logic signed  [      PART_W-1:0] c_cmd_code_high;
-  logic signed  [      PART_W-1:0] c_loop_carr_low;
-  logic signed  [      PART_W-1:0] c_loop_carr_high;
-  logic signed  [      PART_W-1:0] c_loop_code_low;
-  logic signed  [      PART_W-1:0] c_loop_code_high;
+  logic signed  [   CARR_RATE_W:0] c_cmd_carr_factor;
+  logic signed  [   CODE_RATE_W:0] c_cmd_code_factor;
+  logic signed  [   CARR_RATE_W:0] c_loop_carr_factor;
+  logic signed  [   CODE_RATE_W:0] c_loop_code_factor;
+  logic         [      LATE_W-1:0] c_cmd_lateness;
+  logic         [      LATE_W-1:0] c_loop_lateness;
+  logic signed  [             4:0] c_cmd_late_low;
+  logic signed  [             4:0] c_cmd_late_high;
+  logic signed  [             4:0] c_loop_late_low;
+  logic signed  [             4:0] c_loop_late_high;
   logic         [   SEC_IDX_W-1:0] c_sec_sum;
   logic         [   SEC_IDX_W+1:0] c_sec_sum_wide;
 
@@ -187,10 +221,16 @@ module kg_lane_nco
   logic                            d_sub_dump;
   chan_status_t                    d_status;
   logic                            d_restart;
-  logic signed  [      CORR_W-1:0] d_carr_corr;
-  logic signed  [      CORR_W-1:0] d_code_corr;
-  logic         [            63:0] d_carr_sum;
-  logic         [            43:0] d_code_sum;
+  logic signed  [      PART_W-1:0] d_cmd_carr_low;
+  logic signed  [      PART_W-1:0] d_cmd_carr_high;
+  logic signed  [      PART_W-1:0] d_cmd_code_low;
+  logic signed  [      PART_W-1:0] d_cmd_code_high;
+  logic signed  [      PART_W-1:0] d_loop_carr_low;
+  logic signed  [      PART_W-1:0] d_loop_carr_high;
+  logic signed  [      PART_W-1:0] d_loop_code_low;
+  logic signed  [      PART_W-1:0] d_loop_code_high;
+  logic signed  [       SUM_W-1:0] d_phase_sum;
+  logic signed  [       SUM_W-1:0] d_code_sum;
   logic         [  CHIP_IDX_W-1:0] d_ms_base;
 
   // Stage E
@@ -207,6 +247,7 @@ module kg_lane_nco
   logic                            e_sub_dump;
   chan_status_t                    e_status;
   logic                            e_restart;
+  logic signed  [      STEP_W-1:0] e_cycles_step;
   logic signed  [  CHIP_OFS_W-1:0] e_chip_ofs;
   logic signed  [    CHIP_IDX_W:0] e_chip_in_ms;
   logic signed  [  CHIP_IDX_W+1:0] e_chip_moved;
@@ -228,7 +269,7 @@ module kg_lane_nco
   chan_status_t                    f_status;
   logic                            f_restart;
   logic                            f_starting;
-  logic         [            63:0] f_carr_next;
+  logic         [  CARR_PHASE_W:0] f_phase_next;
   logic         [   CODE_FRAC_W:0] f_code_next;
   logic         [  CHIP_IDX_W-1:0] f_ms_end;
 
@@ -243,7 +284,8 @@ module kg_lane_nco
   logic         [   SPACING_W-1:0] g_subc_spacing;
   logic                            g_sub_dump;
   chan_status_t                    g_status;
-  logic         [            63:0] g_carr_next;
+  logic         [CARR_PHASE_W-1:0] g_phase_next;
+  logic                            g_phase_carry;
   logic                            g_code_carry;
   logic         [ CODE_FRAC_W-1:0] g_code_frac;
   logic                            g_epoch_chip;
@@ -276,11 +318,22 @@ module kg_lane_nco
     end
   end
 
+  // Read the apply samples a cycle ahead
+  // An update accepted in the same cycle is taken from the port, as the register only holds it a cycle later.
+  assign seq_next_slot = slot_start ? '0 : seq_slot + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (cmd_valid && cmd_ready && cmd_slot == seq_next_slot) seq_cmd_apply <= cmd_apply_sample;
+    else seq_cmd_apply <= cmd_apply_q[seq_next_slot];
+    if (loop_valid && loop_ready && loop_slot == seq_next_slot) seq_loop_apply <= loop_apply_sample;
+    else seq_loop_apply <= loop_apply_q[seq_next_slot];
+  end
+
   // Check due updates
-  assign a_cmd_diff  = seq_sample_n - cmd_apply_q[seq_slot];
-  assign a_loop_diff = seq_sample_n - loop_apply_q[seq_slot];
-  assign a_cmd_due   = seq_valid && cmd_full_q[seq_slot] && !a_cmd_diff[SAMPLE_N_W-1];
-  assign a_loop_due  = seq_valid && loop_full_q[seq_slot] && !a_loop_diff[SAMPLE_N_W-1];
+  assign a_cmd_check  = check_apply(seq_sample_n, seq_cmd_apply);
+  assign a_loop_check = check_apply(seq_sample_n, seq_loop_apply);
+  assign a_cmd_due    = seq_valid && cmd_full_q[seq_slot] && a_cmd_check.due;
+  assign a_loop_due   = seq_valid && loop_full_q[seq_slot] && a_loop_check.due;
 
   // Hold pending updates
   always_ff @(posedge clk) begin
@@ -339,13 +392,13 @@ module kg_lane_nco
     b_sub_dump      <= sub_dump_q[seq_slot];
     b_status        <= status_q[seq_slot];
     b_cmd_apply     <= a_cmd_due;
-    b_cmd_late      <= (a_cmd_diff != '0);
-    b_cmd_lateness  <= (a_cmd_diff[SAMPLE_N_W-1:LATE_W] != '0) ? '1 : a_cmd_diff[LATE_W-1:0];
+    b_cmd_late      <= a_cmd_check.late;
+    b_cmd_lateness  <= a_cmd_check.lateness;
     b_cmd_gen       <= cmd_gen_q[seq_slot];
     b_cmd           <= cmd_q[seq_slot];
     b_loop_apply    <= a_loop_due;
-    b_loop_late     <= (a_loop_diff != '0);
-    b_loop_lateness <= (a_loop_diff[SAMPLE_N_W-1:LATE_W] != '0) ? '1 : a_loop_diff[LATE_W-1:0];
+    b_loop_late     <= a_loop_check.late;
+    b_loop_lateness <= a_loop_check.lateness;
     b_loop_gen      <= loop_gen_q[seq_slot];
     b_loop          <= loop_q[seq_slot];
   end
@@ -383,16 +436,9 @@ module kg_lane_nco
     b_loop_stale = b_valid && b_loop_apply && (b_loop_gen != b_next_gen);
     b_loop_take = b_valid && b_loop_apply && (b_loop_gen == b_next_gen);
 
-    b_cmd_carr_factor = (b_start && b_cmd_late) ? (CARR_RATE_W + 1)'(b_cmd.nco.carr_rate) : '0;
-    b_cmd_code_factor = (b_start && b_cmd_late) ? $signed({1'b0, b_cmd.nco.code_rate}) : '0;
-    b_loop_carr_factor = '0;
-    b_loop_code_factor = '0;
-    if (b_loop_take && b_loop_late) begin
-      b_loop_carr_factor = (CARR_RATE_W + 1)'(b_loop.carr_rate) - (CARR_RATE_W + 1)'(b_next_state.carr_rate);
-      b_loop_code_factor = $signed({1'b0, b_loop.code_rate}) - $signed({1'b0, b_next_state.code_rate});
-    end
-    b_cmd_factor_lateness  = (b_start && b_cmd_late) ? b_cmd_lateness : '0;
-    b_loop_factor_lateness = (b_loop_take && b_loop_late) ? b_loop_lateness : '0;
+    b_loop_carr_factor = (CARR_RATE_W + 1)'(b_loop.carr_rate) - (CARR_RATE_W + 1)'(b_next_state.carr_rate);
+    b_loop_code_factor = $signed({1'b0, b_loop.code_rate}) -
+        $signed({1'b0, b_next_state.code_rate});
 
     if (b_loop_take) begin
       b_next_state.carr_rate = b_loop.carr_rate;
@@ -403,7 +449,7 @@ module kg_lane_nco
     end
   end
 
-  assign late_increment  = 2'(b_valid && b_cmd_apply && b_cmd_late) + 2'(b_loop_take && b_loop_late);
+  assign late_increment = 2'(b_valid && b_cmd_apply && b_cmd_late) + 2'(b_loop_take && b_loop_late);
   assign stale_increment = b_loop_stale;
 
   // Register the applied state
@@ -419,30 +465,29 @@ module kg_lane_nco
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       if (int'(b_next_antenna) == a) c_sample <= b_samples[a];
     end
-    c_state            <= b_next_state;
-    c_active           <= b_next_active;
-    c_gen              <= b_next_gen;
-    c_antenna          <= b_next_antenna;
-    c_code_spacing     <= b_next_code_spacing;
-    c_subc_spacing     <= b_next_subc_spacing;
-    c_sub_dump         <= b_next_sub_dump;
-    c_status           <= b_next_status;
-    c_restart          <= b_start;
-    c_sec_apply        <= b_loop_take;
-    c_sec_adjust       <= b_loop.sec_adjust;
+    c_state        <= b_next_state;
+    c_active       <= b_next_active;
+    c_gen          <= b_next_gen;
+    c_antenna      <= b_next_antenna;
+    c_code_spacing <= b_next_code_spacing;
+    c_subc_spacing <= b_next_subc_spacing;
+    c_sub_dump     <= b_next_sub_dump;
+    c_status       <= b_next_status;
+    c_restart      <= b_start;
+    c_sec_apply    <= b_loop_take;
+    c_sec_adjust   <= b_loop.sec_adjust;
   end
 
-  // Multiply by each half of the lateness
-  // The halves are summed in the next stage, because the whole product with its sum missed the clock.
+  // Register the late factors
+  // Only the lateness is gated, so the control stays off the wide factor paths. A lateness of zero gives a
+  // zero correction.
   always_ff @(posedge clk) begin
-    c_cmd_carr_low   <= PART_W'(b_cmd_carr_factor) * PART_W'($signed({1'b0, b_cmd_factor_lateness[3:0]}));
-    c_cmd_carr_high  <= PART_W'(b_cmd_carr_factor) * PART_W'($signed({1'b0, b_cmd_factor_lateness[7:4]}));
-    c_cmd_code_low   <= PART_W'(b_cmd_code_factor) * PART_W'($signed({1'b0, b_cmd_factor_lateness[3:0]}));
-    c_cmd_code_high  <= PART_W'(b_cmd_code_factor) * PART_W'($signed({1'b0, b_cmd_factor_lateness[7:4]}));
-    c_loop_carr_low  <= PART_W'(b_loop_carr_factor) * PART_W'($signed({1'b0, b_loop_factor_lateness[3:0]}));
-    c_loop_carr_high <= PART_W'(b_loop_carr_factor) * PART_W'($signed({1'b0, b_loop_factor_lateness[7:4]}));
-    c_loop_code_low  <= PART_W'(b_loop_code_factor) * PART_W'($signed({1'b0, b_loop_factor_lateness[3:0]}));
-    c_loop_code_high <= PART_W'(b_loop_code_factor) * PART_W'($signed({1'b0, b_loop_factor_lateness[7:4]}));
+    c_cmd_carr_factor  <= (CARR_RATE_W + 1)'(b_cmd.nco.carr_rate);
+    c_cmd_code_factor  <= $signed({1'b0, b_cmd.nco.code_rate});
+    c_loop_carr_factor <= b_loop_carr_factor;
+    c_loop_code_factor <= b_loop_code_factor;
+    c_cmd_lateness     <= (b_start && b_cmd_late) ? b_cmd_lateness : '0;
+    c_loop_lateness    <= (b_loop_take && b_loop_late) ? b_loop_lateness : '0;
   end
 
   // Add the secondary adjustment modulo 1800
@@ -457,7 +502,7 @@ module kg_lane_nco
     end
   end
 
-  // Form the late corrections
+  // Apply the secondary adjustment
   always_ff @(posedge clk) begin
     if (!rst_n) d_valid <= 1'b0;
     else d_valid <= c_valid;
@@ -477,16 +522,33 @@ module kg_lane_nco
     d_sub_dump <= c_sub_dump;
     d_status <= c_status;
     d_restart <= c_restart;
-    d_carr_corr <= CORR_W'(c_cmd_carr_low) + (CORR_W'(c_cmd_carr_high) <<< 4)
-        + CORR_W'(c_loop_carr_low) + (CORR_W'(c_loop_carr_high) <<< 4);
-    d_code_corr <= CORR_W'(c_cmd_code_low) + (CORR_W'(c_cmd_code_high) <<< 4)
-        + CORR_W'(c_loop_code_low) + (CORR_W'(c_loop_code_high) <<< 4);
+    d_ms_base <= (CHIP_IDX_W'(c_state.ms_idx) << 10) - CHIP_IDX_W'(c_state.ms_idx);
   end
 
-  // Add the corrections to the phases
-  assign d_carr_sum = {d_state.carr_cycles, d_state.carr_phase} + 64'(d_carr_corr);
-  assign d_code_sum = 44'(d_code_corr) + 44'(d_state.code_frac);
-  assign d_ms_base  = (CHIP_IDX_W'(d_state.ms_idx) << 10) - CHIP_IDX_W'(d_state.ms_idx);
+  // Multiply by each half of the lateness
+  assign c_cmd_late_low   = $signed({1'b0, c_cmd_lateness[3:0]});
+  assign c_cmd_late_high  = $signed({1'b0, c_cmd_lateness[7:4]});
+  assign c_loop_late_low  = $signed({1'b0, c_loop_lateness[3:0]});
+  assign c_loop_late_high = $signed({1'b0, c_loop_lateness[7:4]});
+
+  always_ff @(posedge clk) begin
+    d_cmd_carr_low   <= PART_W'(c_cmd_carr_factor) * PART_W'(c_cmd_late_low);
+    d_cmd_carr_high  <= PART_W'(c_cmd_carr_factor) * PART_W'(c_cmd_late_high);
+    d_cmd_code_low   <= PART_W'(c_cmd_code_factor) * PART_W'(c_cmd_late_low);
+    d_cmd_code_high  <= PART_W'(c_cmd_code_factor) * PART_W'(c_cmd_late_high);
+    d_loop_carr_low  <= PART_W'(c_loop_carr_factor) * PART_W'(c_loop_late_low);
+    d_loop_carr_high <= PART_W'(c_loop_carr_factor) * PART_W'(c_loop_late_high);
+    d_loop_code_low  <= PART_W'(c_loop_code_factor) * PART_W'(c_loop_late_low);
+    d_loop_code_high <= PART_W'(c_loop_code_factor) * PART_W'(c_loop_late_high);
+  end
+
+  // Add the halves to the phases
+  // The bits above the carrier phase go to the cycles one stage later, so the 64-bit sum is split over two
+  // stages.
+  assign d_phase_sum = SUM_W'({1'b0, d_state.carr_phase}) + SUM_W'(d_cmd_carr_low) + (SUM_W'(d_cmd_carr_high) <<< 4)
+      + SUM_W'(d_loop_carr_low) + (SUM_W'(d_loop_carr_high) <<< 4);
+  assign d_code_sum = SUM_W'({1'b0, d_state.code_frac}) + SUM_W'(d_cmd_code_low) + (SUM_W'(d_cmd_code_high) <<< 4)
+      + SUM_W'(d_loop_code_low) + (SUM_W'(d_loop_code_high) <<< 4);
 
   always_ff @(posedge clk) begin
     if (!rst_n) e_valid <= 1'b0;
@@ -494,23 +556,23 @@ module kg_lane_nco
   end
 
   always_ff @(posedge clk) begin
-    e_slot              <= d_slot;
-    e_sample_n          <= d_sample_n;
-    e_sample            <= d_sample;
-    e_state             <= d_state;
-    e_state.carr_cycles <= d_carr_sum[63:32];
-    e_state.carr_phase  <= d_carr_sum[31:0];
-    e_state.code_frac   <= d_code_sum[31:0];
-    e_chip_ofs          <= d_code_sum[43:32];
-    e_chip_in_ms        <= $signed({1'b0, d_state.chip_idx - d_ms_base});
-    e_active            <= d_active;
-    e_gen               <= d_gen;
-    e_antenna           <= d_antenna;
-    e_code_spacing      <= d_code_spacing;
-    e_subc_spacing      <= d_subc_spacing;
-    e_sub_dump          <= d_sub_dump;
-    e_status            <= d_status;
-    e_restart           <= d_restart;
+    e_slot             <= d_slot;
+    e_sample_n         <= d_sample_n;
+    e_sample           <= d_sample;
+    e_state            <= d_state;
+    e_state.carr_phase <= d_phase_sum[CARR_PHASE_W-1:0];
+    e_cycles_step      <= d_phase_sum[SUM_W-1:CARR_PHASE_W];
+    e_state.code_frac  <= d_code_sum[CODE_FRAC_W-1:0];
+    e_chip_ofs         <= d_code_sum[SUM_W-1:CODE_FRAC_W];
+    e_chip_in_ms       <= $signed({1'b0, d_state.chip_idx - d_ms_base});
+    e_active           <= d_active;
+    e_gen              <= d_gen;
+    e_antenna          <= d_antenna;
+    e_code_spacing     <= d_code_spacing;
+    e_subc_spacing     <= d_subc_spacing;
+    e_sub_dump         <= d_sub_dump;
+    e_status           <= d_status;
+    e_restart          <= d_restart;
   end
 
   // Move the chip index by the whole chips of the correction
@@ -519,6 +581,7 @@ module kg_lane_nco
 
   always_comb begin
     e_next_state = e_state;
+    e_next_state.carr_cycles = e_state.carr_cycles + CARR_CYCLES_W'(e_cycles_step);
     if (e_chip_moved < 0) begin
       e_next_state.chip_idx = CHIP_IDX_W'(e_chip_moved + (CHIP_IDX_W + 2)'(PRIMARY_LEN));
       e_next_state.sec_idx  = (e_state.sec_idx == '0) ? LAST_SEC : e_state.sec_idx - 1'b1;
@@ -591,8 +654,8 @@ module kg_lane_nco
     else capture_done <= capture_we && (f_slot == SLOT_W'(CHANNELS_PER_LANE - 1));
   end
 
-  // Advance the phases
-  assign f_carr_next = {f_state.carr_cycles, f_state.carr_phase} + 64'(f_state.carr_rate);
+  // Advance the phases, with the carrier cycles a stage later
+  assign f_phase_next = (CARR_PHASE_W + 1)'(f_state.carr_phase) + (CARR_PHASE_W + 1)'(unsigned'(f_state.carr_rate));
   assign f_code_next = (CODE_FRAC_W + 1)'(f_state.code_frac) + (CODE_FRAC_W + 1)'(f_state.code_rate);
   assign f_ms_end = (CHIP_IDX_W'(f_state.ms_idx + 1'b1) << 10) - CHIP_IDX_W'(f_state.ms_idx + 1'b1);
 
@@ -611,7 +674,8 @@ module kg_lane_nco
     g_subc_spacing <= f_subc_spacing;
     g_sub_dump     <= f_sub_dump;
     g_status       <= f_status;
-    g_carr_next    <= f_carr_next;
+    g_phase_next   <= f_phase_next[CARR_PHASE_W-1:0];
+    g_phase_carry  <= f_phase_next[CARR_PHASE_W];
     g_code_carry   <= f_code_next[CODE_FRAC_W];
     g_code_frac    <= f_code_next[CODE_FRAC_W-1:0];
     g_epoch_chip   <= (f_state.chip_idx == LAST_CHIP);
@@ -622,9 +686,9 @@ module kg_lane_nco
   always_comb begin
     g_next_state = g_state;
     if (g_active) begin
-      g_next_state.carr_cycles = g_carr_next[63:32];
-      g_next_state.carr_phase  = g_carr_next[31:0];
-      g_next_state.code_frac   = g_code_frac;
+      g_next_state.carr_cycles = g_state.carr_cycles + CARR_CYCLES_W'(g_phase_carry) - CARR_CYCLES_W'(g_state.carr_rate < 0);
+      g_next_state.carr_phase = g_phase_next;
+      g_next_state.code_frac = g_code_frac;
       if (g_code_carry) begin
         if (g_epoch_chip) begin
           g_next_state.chip_idx = '0;
