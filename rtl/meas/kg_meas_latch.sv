@@ -28,6 +28,7 @@ module kg_meas_latch
     SCHED_CHECK,
     SCHED_ALIGN,
     SCHED_FINISH,
+    SCHED_LOAD,
     SCHED_RUN
   } sched_state_e;
 
@@ -43,6 +44,8 @@ module kg_meas_latch
   sample_n_t now_sample;
   sample_n_t arm_limit;
   sample_n_t next_epoch;
+  sample_n_t following_epoch;
+  sample_n_t aligned_epoch;
   sample_n_t reference_sample;
   sample_n_t armed_epoch;
   logic [PERIOD_W-1:0] period;
@@ -88,6 +91,9 @@ module kg_meas_latch
   assign arm_now = (sched_state == SCHED_RUN) && cfg.enable && (cap_state == CAP_IDLE) && !epoch_late;
   assign miss_now = (sched_state == SCHED_RUN) && cfg.enable && epoch_late;
 
+  // Step to the next grid point
+  assign following_epoch = next_epoch + SAMPLE_N_W'(period);
+
   // Step the alignment remainder
   assign remainder_shifted = {remainder, dividend[SAMPLE_N_W-1]};
   assign remainder_trial = remainder_shifted - {1'b0, period};
@@ -97,6 +103,7 @@ module kg_meas_latch
     if (!rst_n) begin
       sched_state <= SCHED_OFF;
       next_epoch <= '0;
+      aligned_epoch <= '0;
       reference_sample <= '0;
       period <= '0;
       dividend <= '0;
@@ -124,7 +131,7 @@ module kg_meas_latch
         end
         SCHED_ALIGN: begin
           if (steps_left != '0) begin
-            dividend   <= dividend << 1;
+            dividend <= dividend << 1;
             remainder  <= remainder_trial[PERIOD_W] ? remainder_shifted[PERIOD_W-1:0] : remainder_trial[PERIOD_W-1:0];
             steps_left <= steps_left - 1'b1;
           end else begin
@@ -132,12 +139,17 @@ module kg_meas_latch
             sched_state <= SCHED_FINISH;
           end
         end
+        // Load the aligned epoch a cycle after its sum, so the sum does not share the adder of the run
         SCHED_FINISH: begin
-          next_epoch  <= reference_sample + SAMPLE_N_W'(remainder);
+          aligned_epoch <= reference_sample + SAMPLE_N_W'(remainder);
+          sched_state   <= SCHED_LOAD;
+        end
+        SCHED_LOAD: begin
+          next_epoch  <= aligned_epoch;
           sched_state <= SCHED_RUN;
         end
         SCHED_RUN: begin
-          if (arm_now || miss_now) next_epoch <= next_epoch + SAMPLE_N_W'(period);
+          if (arm_now || miss_now) next_epoch <= following_epoch;
         end
         default: sched_state <= SCHED_OFF;
       endcase
@@ -193,7 +205,8 @@ module kg_meas_latch
           if (read_issue) begin
             read_count <= read_count + 1'b1;
             read_slot  <= read_slot + 1'b1;
-            if (read_slot == slot_t'(kg_build_pkg::CHANNELS_PER_LANE - 1)) read_lane <= read_lane + 1'b1;
+            if (read_slot == slot_t'(kg_build_pkg::CHANNELS_PER_LANE - 1))
+              read_lane <= read_lane + 1'b1;
           end
           if (read_count == CHANNEL_W'(READS) && outstanding == '0) cap_state <= CAP_IDLE;
         end
