@@ -81,11 +81,13 @@ module kg_loop_cordic #(
 
   // Drive y to zero
   // Both directions are summed before the sign of y chooses, so the sign's wide fan-out stays off the adders.
+  // The sums are kept as wires, because synthesis otherwise folds the choice into one adder whose operand the
+  // sign steers, which puts the fan-out back in front of the carry chain.
   for (genvar stage = 0; stage < ITERATIONS; stage++) begin : g_stage
-    logic signed [XY_W-1:0] x_down;
-    logic signed [XY_W-1:0] x_up;
-    logic signed [XY_W-1:0] y_down;
-    logic signed [XY_W-1:0] y_up;
+    (* keep *) logic signed [XY_W-1:0] x_down;
+    (* keep *) logic signed [XY_W-1:0] x_up;
+    (* keep *) logic signed [XY_W-1:0] y_down;
+    (* keep *) logic signed [XY_W-1:0] y_up;
     logic [Z_W-1:0] z_down;
     logic [Z_W-1:0] z_up;
 
