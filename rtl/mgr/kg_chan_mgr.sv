@@ -522,10 +522,22 @@ module kg_chan_mgr
     else s2_valid <= s1_valid;
   end
 
+  // The offset is subtracted in halves that are joined by their flags, as one 48-bit chain missed the clock
   always_ff @(posedge clk) begin
-    sample_n_t delta;
+    logic [DELTA_W:0] delta_low;
+    logic [SAMPLE_N_W-DELTA_W-1:0] delta_high;
+    logic high_zero;
+    logic high_ones;
     sample_n_t ahead;
-    delta = s1_base - s1_ref_early;
+    delta_low = {1'b0, s1_base[DELTA_W-1:0]} - {1'b0, s1_ref_early[DELTA_W-1:0]};
+    delta_high = s1_base[SAMPLE_N_W-1:DELTA_W] - s1_ref_early[SAMPLE_N_W-1:DELTA_W];
+    if (delta_low[DELTA_W]) begin
+      high_zero = (delta_high == (SAMPLE_N_W - DELTA_W)'(1));
+      high_ones = (delta_high == '0);
+    end else begin
+      high_zero = (delta_high == '0);
+      high_ones = (delta_high == '1);
+    end
     ahead = s1_cmd.move_sample - s1_now;
     s2_cmd <= s1_cmd;
     s2_source <= s1_source;
@@ -533,9 +545,8 @@ module kg_chan_mgr
     s2_no_channel <= s1_no_channel;
     s2_expect_gen <= s1_expect_gen;
     s2_apply <= s1_base + s1_lead;
-    s2_delta <= delta[DELTA_W:0];
-    s2_delta_ok <= (delta[SAMPLE_N_W-1:DELTA_W] == '0) ||
-        ((delta[SAMPLE_N_W-1:DELTA_W] == '1) && (delta[DELTA_W-1:0] != '0));
+    s2_delta <= {delta_high[0] ^ delta_low[DELTA_W], delta_low[DELTA_W-1:0]};
+    s2_delta_ok <= high_zero || (high_ones && (delta_low[DELTA_W-1:0] != '0));
     s2_ref_ok <= (s1_cmd.ref_chip < CHIP_IDX_W'(PRIMARY_LEN)) && (s1_cmd.ref_sec_idx < SEC_IDX_W'(SECONDARY_LEN));
     s2_move_ok <= (ahead[SAMPLE_N_W-1:MOVE_AHEAD_W] == '0) && (ahead >= SAMPLE_N_W'(MOVE_MIN_AHEAD)) &&
         (s1_cmd.move_sample > s1_port);
