@@ -96,6 +96,33 @@ if (1) begin : lane_updates
     check(got_capture[ch].antenna == command.antenna, "move did not change the antenna");
     $display("antenna move checked");
 
+    // Accept one loop update in the last on-time cycle of its slot and one a cycle after it
+    begin
+      int on_time;
+      int one_late;
+      int late_before;
+      int late_after;
+      on_time  = pick(5);
+      one_late = pick(0);
+      late_before = 0;
+      for (int l = 0; l < NUM_LANES; l++) late_before += int'(lane_status[l].late_count);
+      when = current_sample + 10;
+      wait_sample(when);
+      repeat (on_time % 8 - 1) @(posedge clk);
+      send_loop(on_time, 15, when, loop_payload(2222, MAX_CODE_RATE, 0, 1'b1));
+      wait_sample(when + 2);
+      repeat (one_late % 8) @(posedge clk);
+      send_loop(one_late, 10, when + 2, loop_payload(3333, MAX_CODE_RATE - MAX_CODE_RATE / 8, 0, 1'b1));
+      capture_at(when + 5);
+      late_after = 0;
+      for (int l = 0; l < NUM_LANES; l++) late_after += int'(lane_status[l].late_count);
+      check(got_capture[on_time].nco.carr_rate == 2222, "loop update in the last on-time cycle not applied");
+      check(got_capture[one_late].nco.carr_rate == 3333, "loop update a cycle after its slot not applied");
+      check(late_after == late_before + 1, $sformatf("%0d late updates at the slot boundary, expected 1",
+                                                     late_after - late_before));
+      $display("slot boundary acceptance checked on channels %0d and %0d", on_time, one_late);
+    end
+
     // A late stop is counted and stops the channel
     ch = pick(4);
     command = '0;
