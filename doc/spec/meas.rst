@@ -53,7 +53,7 @@ and looks for the first grid point at or after n\ :sub:`e` + 16. If
 ``start_sample``. If it is earlier (a start sample already in the past or too
 close), the first epoch is the smallest ``start_sample + k * period`` that is
 at or after n\ :sub:`e` + 16, so the grid is kept. The latch finds k with a
-shift-subtract remainder, which takes 52 cycles, well inside the 16 samples of
+shift-subtract remainder, which takes 53 cycles, well inside the 16 samples of
 lead. A ``period`` of zero stops the schedule (no epoch is armed or counted).
 Changes of ``start_sample`` or ``period`` while ``enable`` stays set have no
 effect until ``enable`` is cleared and set again.

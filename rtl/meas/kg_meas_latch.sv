@@ -21,11 +21,13 @@ module kg_meas_latch
   localparam int OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam int PERIOD_W = 32;
   localparam int STEP_W = $clog2(SAMPLE_N_W + 1);
+  localparam int HALF_N_W = SAMPLE_N_W / 2;
   localparam int READS = NUM_CHANNELS;
 
   typedef enum logic [2:0] {
     SCHED_OFF,
     SCHED_CHECK,
+    SCHED_BORROW,
     SCHED_ALIGN,
     SCHED_FINISH,
     SCHED_LOAD,
@@ -51,6 +53,8 @@ module kg_meas_latch
   logic [PERIOD_W-1:0] period;
 
   sample_n_t dividend;
+  logic low_borrow;
+  logic high_borrow;
   logic [PERIOD_W-1:0] remainder;
   logic [PERIOD_W:0] remainder_shifted;
   logic [PERIOD_W:0] remainder_trial;
@@ -107,6 +111,8 @@ module kg_meas_latch
       reference_sample <= '0;
       period <= '0;
       dividend <= '0;
+      low_borrow <= 1'b0;
+      high_borrow <= 1'b0;
       remainder <= '0;
       steps_left <= '0;
     end else begin
@@ -119,11 +125,19 @@ module kg_meas_latch
             sched_state <= SCHED_CHECK;
           end
         end
+        // Subtract the halves, then join them by the borrow a cycle later, as one 48-bit chain missed the clock
         SCHED_CHECK: begin
-          if (next_epoch >= reference_sample) begin
+          {low_borrow, dividend[HALF_N_W-1:0]} <=
+              {1'b0, reference_sample[HALF_N_W-1:0]} - {1'b0, next_epoch[HALF_N_W-1:0]};
+          {high_borrow, dividend[SAMPLE_N_W-1:HALF_N_W]} <=
+              {1'b0, reference_sample[SAMPLE_N_W-1:HALF_N_W]} - {1'b0, next_epoch[SAMPLE_N_W-1:HALF_N_W]};
+          sched_state <= SCHED_BORROW;
+        end
+        SCHED_BORROW: begin
+          if (high_borrow || (low_borrow && dividend[SAMPLE_N_W-1:HALF_N_W] == '0) || dividend == '0) begin
             sched_state <= SCHED_RUN;
           end else begin
-            dividend <= reference_sample - next_epoch;
+            dividend[SAMPLE_N_W-1:HALF_N_W] <= dividend[SAMPLE_N_W-1:HALF_N_W] - HALF_N_W'(low_borrow);
             remainder <= '0;
             steps_left <= STEP_W'(SAMPLE_N_W);
             sched_state <= SCHED_ALIGN;
