@@ -78,6 +78,10 @@ module kg_lane_nco
     logic [LATE_W-1:0] lateness;
   } apply_check_t;
 
+  function automatic logic signed [4:0] nibble(input logic [3:0] value);
+    return $signed({1'b0, value});
+  endfunction
+
   // Compare a sample with an apply sample in two halves
   // The halves are subtracted apart and joined by their flags, as a 48-bit carry chain missed the clock.
   function automatic apply_check_t check_apply(input sample_n_t now, input sample_n_t apply);
@@ -104,25 +108,25 @@ module kg_lane_nco
   endfunction
 
   // Per-channel state arrays
-  nco_state_t                      state_q             [CHANNELS_PER_LANE];
-  logic                            active_q            [CHANNELS_PER_LANE];
-  gen_t                            gen_q               [CHANNELS_PER_LANE];
-  logic         [   ANTENNA_W-1:0] antenna_q           [CHANNELS_PER_LANE];
-  logic         [   SPACING_W-1:0] code_spacing_q      [CHANNELS_PER_LANE];
-  logic         [   SPACING_W-1:0] subc_spacing_q      [CHANNELS_PER_LANE];
-  logic                            sub_dump_q          [CHANNELS_PER_LANE];
-  chan_status_t                    status_q            [CHANNELS_PER_LANE];
-  logic                            starting_q          [CHANNELS_PER_LANE];
+  nco_state_t                      state_q              [CHANNELS_PER_LANE];
+  logic                            active_q             [CHANNELS_PER_LANE];
+  gen_t                            gen_q                [CHANNELS_PER_LANE];
+  logic         [   ANTENNA_W-1:0] antenna_q            [CHANNELS_PER_LANE];
+  logic         [   SPACING_W-1:0] code_spacing_q       [CHANNELS_PER_LANE];
+  logic         [   SPACING_W-1:0] subc_spacing_q       [CHANNELS_PER_LANE];
+  logic                            sub_dump_q           [CHANNELS_PER_LANE];
+  chan_status_t                    status_q             [CHANNELS_PER_LANE];
+  logic                            starting_q           [CHANNELS_PER_LANE];
 
   // Pending registers
-  logic                            cmd_full_q          [CHANNELS_PER_LANE];
-  gen_t                            cmd_gen_q           [CHANNELS_PER_LANE];
-  sample_n_t                       cmd_apply_q         [CHANNELS_PER_LANE];
-  pending_cmd_t                    cmd_q               [CHANNELS_PER_LANE];
-  logic                            loop_full_q         [CHANNELS_PER_LANE];
-  gen_t                            loop_gen_q          [CHANNELS_PER_LANE];
-  sample_n_t                       loop_apply_q        [CHANNELS_PER_LANE];
-  loop_update_t                    loop_q              [CHANNELS_PER_LANE];
+  logic                            cmd_full_q           [CHANNELS_PER_LANE];
+  gen_t                            cmd_gen_q            [CHANNELS_PER_LANE];
+  sample_n_t                       cmd_apply_q          [CHANNELS_PER_LANE];
+  pending_cmd_t                    cmd_q                [CHANNELS_PER_LANE];
+  logic                            loop_full_q          [CHANNELS_PER_LANE];
+  gen_t                            loop_gen_q           [CHANNELS_PER_LANE];
+  sample_n_t                       loop_apply_q         [CHANNELS_PER_LANE];
+  loop_update_t                    loop_q               [CHANNELS_PER_LANE];
 
   // Slot sequencer
   logic                            seq_valid;
@@ -177,6 +181,7 @@ module kg_lane_nco
   logic                            b_loop_take;
   logic signed  [   CARR_RATE_W:0] b_loop_carr_factor;
   logic signed  [   CODE_RATE_W:0] b_loop_code_factor;
+  logic                            b_loop_carr_change;
 
   // Stage C
   logic                            c_valid;
@@ -198,12 +203,10 @@ module kg_lane_nco
   logic signed  [   CODE_RATE_W:0] c_cmd_code_factor;
   logic signed  [   CARR_RATE_W:0] c_loop_carr_factor;
   logic signed  [   CODE_RATE_W:0] c_loop_code_factor;
-  logic         [      LATE_W-1:0] c_cmd_lateness;
-  logic         [      LATE_W-1:0] c_loop_lateness;
-  logic signed  [             4:0] c_cmd_late_low;
-  logic signed  [             4:0] c_cmd_late_high;
-  logic signed  [             4:0] c_loop_late_low;
-  logic signed  [             4:0] c_loop_late_high;
+  logic         [      LATE_W-1:0] c_cmd_carr_lateness;
+  logic         [      LATE_W-1:0] c_cmd_code_lateness;
+  logic         [      LATE_W-1:0] c_loop_carr_lateness;
+  logic         [      LATE_W-1:0] c_loop_code_lateness;
   logic         [   SEC_IDX_W-1:0] c_sec_sum;
   logic         [   SEC_IDX_W+1:0] c_sec_sum_wide;
 
@@ -437,6 +440,7 @@ module kg_lane_nco
     b_loop_take = b_valid && b_loop_apply && (b_loop_gen == b_next_gen);
 
     b_loop_carr_factor = (CARR_RATE_W + 1)'(b_loop.carr_rate) - (CARR_RATE_W + 1)'(b_next_state.carr_rate);
+    b_loop_carr_change = (b_loop.carr_rate != b_next_state.carr_rate);
     b_loop_code_factor = $signed({1'b0, b_loop.code_rate}) -
         $signed({1'b0, b_next_state.code_rate});
 
@@ -480,14 +484,18 @@ module kg_lane_nco
 
   // Register the late factors
   // Only the lateness is gated, so the control stays off the wide factor paths. A lateness of zero gives a
-  // zero correction.
+  // zero correction. The carrier and code products each get a lateness of their own, gated apart so that
+  // synthesis keeps both copies, which halves the load on each lateness bit.
   always_ff @(posedge clk) begin
-    c_cmd_carr_factor  <= (CARR_RATE_W + 1)'(b_cmd.nco.carr_rate);
-    c_cmd_code_factor  <= $signed({1'b0, b_cmd.nco.code_rate});
+    c_cmd_carr_factor <= (CARR_RATE_W + 1)'(b_cmd.nco.carr_rate);
+    c_cmd_code_factor <= $signed({1'b0, b_cmd.nco.code_rate});
     c_loop_carr_factor <= b_loop_carr_factor;
     c_loop_code_factor <= b_loop_code_factor;
-    c_cmd_lateness     <= (b_start && b_cmd_late) ? b_cmd_lateness : '0;
-    c_loop_lateness    <= (b_loop_take && b_loop_late) ? b_loop_lateness : '0;
+    c_cmd_carr_lateness  <= (b_start && b_cmd_late && b_cmd.nco.carr_rate != '0) ? b_cmd_lateness : '0;
+    c_cmd_code_lateness <= (b_start && b_cmd_late) ? b_cmd_lateness : '0;
+    c_loop_carr_lateness <= (b_loop_take && b_loop_late && b_loop_carr_change) ?
+        b_loop_lateness : '0;
+    c_loop_code_lateness <= (b_loop_take && b_loop_late) ? b_loop_lateness : '0;
   end
 
   // Add the secondary adjustment modulo 1800
@@ -526,20 +534,15 @@ module kg_lane_nco
   end
 
   // Multiply by each half of the lateness
-  assign c_cmd_late_low   = $signed({1'b0, c_cmd_lateness[3:0]});
-  assign c_cmd_late_high  = $signed({1'b0, c_cmd_lateness[7:4]});
-  assign c_loop_late_low  = $signed({1'b0, c_loop_lateness[3:0]});
-  assign c_loop_late_high = $signed({1'b0, c_loop_lateness[7:4]});
-
   always_ff @(posedge clk) begin
-    d_cmd_carr_low   <= PART_W'(c_cmd_carr_factor) * PART_W'(c_cmd_late_low);
-    d_cmd_carr_high  <= PART_W'(c_cmd_carr_factor) * PART_W'(c_cmd_late_high);
-    d_cmd_code_low   <= PART_W'(c_cmd_code_factor) * PART_W'(c_cmd_late_low);
-    d_cmd_code_high  <= PART_W'(c_cmd_code_factor) * PART_W'(c_cmd_late_high);
-    d_loop_carr_low  <= PART_W'(c_loop_carr_factor) * PART_W'(c_loop_late_low);
-    d_loop_carr_high <= PART_W'(c_loop_carr_factor) * PART_W'(c_loop_late_high);
-    d_loop_code_low  <= PART_W'(c_loop_code_factor) * PART_W'(c_loop_late_low);
-    d_loop_code_high <= PART_W'(c_loop_code_factor) * PART_W'(c_loop_late_high);
+    d_cmd_carr_low   <= PART_W'(c_cmd_carr_factor) * PART_W'(nibble(c_cmd_carr_lateness[3:0]));
+    d_cmd_carr_high  <= PART_W'(c_cmd_carr_factor) * PART_W'(nibble(c_cmd_carr_lateness[7:4]));
+    d_cmd_code_low   <= PART_W'(c_cmd_code_factor) * PART_W'(nibble(c_cmd_code_lateness[3:0]));
+    d_cmd_code_high  <= PART_W'(c_cmd_code_factor) * PART_W'(nibble(c_cmd_code_lateness[7:4]));
+    d_loop_carr_low  <= PART_W'(c_loop_carr_factor) * PART_W'(nibble(c_loop_carr_lateness[3:0]));
+    d_loop_carr_high <= PART_W'(c_loop_carr_factor) * PART_W'(nibble(c_loop_carr_lateness[7:4]));
+    d_loop_code_low  <= PART_W'(c_loop_code_factor) * PART_W'(nibble(c_loop_code_lateness[3:0]));
+    d_loop_code_high <= PART_W'(c_loop_code_factor) * PART_W'(nibble(c_loop_code_lateness[7:4]));
   end
 
   // Add the halves to the phases
