@@ -111,11 +111,8 @@ module kg_lane_replica
   assign wiped_q        = WIPED_W'(in_sample.q * lut_cos) - WIPED_W'(in_sample.i * lut_sin);
 
   // Evaluate the subcarriers, 1 means -1
-  // The BOC(6,1) sign scales both terms rather than their sum, so it waits for one carry chain, not two. The
-  // carry that the 32-bit sum drops adds 12 at bit 32 and above, which leaves bit 32 as it is.
   assign subc_phase     = in_code_frac + in_subc_ofs;
-  assign subc_times_12  = (CODE_FRAC_W + 4)'(in_code_frac) * 4'd12
-      + (CODE_FRAC_W + 4)'(unsigned'(in_subc_ofs)) * 4'd12;
+  assign subc_times_12  = ((CODE_FRAC_W + 4)'(subc_phase) << 3) + ((CODE_FRAC_W + 4)'(subc_phase) << 2);
   assign subc_early_top = subc_phase[CODE_FRAC_W-1-:8] + in_subc_spacing;
   assign subc_late_top  = subc_phase[CODE_FRAC_W-1-:8] - in_subc_spacing;
   assign code_early_top = 9'(in_code_frac[CODE_FRAC_W-1-:8]) + 9'(in_code_spacing);
