@@ -21,13 +21,16 @@ module kg_meas_latch
   localparam int OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam int PERIOD_W = 32;
   localparam int STEP_W = $clog2(SAMPLE_N_W + 1);
+  localparam int HALF_N_W = SAMPLE_N_W / 2;
   localparam int READS = NUM_CHANNELS;
 
   typedef enum logic [2:0] {
     SCHED_OFF,
     SCHED_CHECK,
+    SCHED_BORROW,
     SCHED_ALIGN,
     SCHED_FINISH,
+    SCHED_LOAD,
     SCHED_RUN
   } sched_state_e;
 
@@ -43,11 +46,15 @@ module kg_meas_latch
   sample_n_t now_sample;
   sample_n_t arm_limit;
   sample_n_t next_epoch;
+  sample_n_t following_epoch;
+  sample_n_t aligned_epoch;
   sample_n_t reference_sample;
   sample_n_t armed_epoch;
   logic [PERIOD_W-1:0] period;
 
   sample_n_t dividend;
+  logic low_borrow;
+  logic high_borrow;
   logic [PERIOD_W-1:0] remainder;
   logic [PERIOD_W:0] remainder_shifted;
   logic [PERIOD_W:0] remainder_trial;
@@ -88,6 +95,9 @@ module kg_meas_latch
   assign arm_now = (sched_state == SCHED_RUN) && cfg.enable && (cap_state == CAP_IDLE) && !epoch_late;
   assign miss_now = (sched_state == SCHED_RUN) && cfg.enable && epoch_late;
 
+  // Step to the next grid point
+  assign following_epoch = next_epoch + SAMPLE_N_W'(period);
+
   // Step the alignment remainder
   assign remainder_shifted = {remainder, dividend[SAMPLE_N_W-1]};
   assign remainder_trial = remainder_shifted - {1'b0, period};
@@ -97,9 +107,12 @@ module kg_meas_latch
     if (!rst_n) begin
       sched_state <= SCHED_OFF;
       next_epoch <= '0;
+      aligned_epoch <= '0;
       reference_sample <= '0;
       period <= '0;
       dividend <= '0;
+      low_borrow <= 1'b0;
+      high_borrow <= 1'b0;
       remainder <= '0;
       steps_left <= '0;
     end else begin
@@ -112,11 +125,19 @@ module kg_meas_latch
             sched_state <= SCHED_CHECK;
           end
         end
+        // Subtract the halves, then join them by the borrow a cycle later, as one 48-bit chain missed the clock
         SCHED_CHECK: begin
-          if (next_epoch >= reference_sample) begin
+          {low_borrow, dividend[HALF_N_W-1:0]} <=
+              {1'b0, reference_sample[HALF_N_W-1:0]} - {1'b0, next_epoch[HALF_N_W-1:0]};
+          {high_borrow, dividend[SAMPLE_N_W-1:HALF_N_W]} <=
+              {1'b0, reference_sample[SAMPLE_N_W-1:HALF_N_W]} - {1'b0, next_epoch[SAMPLE_N_W-1:HALF_N_W]};
+          sched_state <= SCHED_BORROW;
+        end
+        SCHED_BORROW: begin
+          if (high_borrow || (low_borrow && dividend[SAMPLE_N_W-1:HALF_N_W] == '0) || dividend == '0) begin
             sched_state <= SCHED_RUN;
           end else begin
-            dividend <= reference_sample - next_epoch;
+            dividend[SAMPLE_N_W-1:HALF_N_W] <= dividend[SAMPLE_N_W-1:HALF_N_W] - HALF_N_W'(low_borrow);
             remainder <= '0;
             steps_left <= STEP_W'(SAMPLE_N_W);
             sched_state <= SCHED_ALIGN;
@@ -124,7 +145,7 @@ module kg_meas_latch
         end
         SCHED_ALIGN: begin
           if (steps_left != '0) begin
-            dividend   <= dividend << 1;
+            dividend <= dividend << 1;
             remainder  <= remainder_trial[PERIOD_W] ? remainder_shifted[PERIOD_W-1:0] : remainder_trial[PERIOD_W-1:0];
             steps_left <= steps_left - 1'b1;
           end else begin
@@ -132,12 +153,17 @@ module kg_meas_latch
             sched_state <= SCHED_FINISH;
           end
         end
+        // Load the aligned epoch a cycle after its sum, so the sum does not share the adder of the run
         SCHED_FINISH: begin
-          next_epoch  <= reference_sample + SAMPLE_N_W'(remainder);
+          aligned_epoch <= reference_sample + SAMPLE_N_W'(remainder);
+          sched_state   <= SCHED_LOAD;
+        end
+        SCHED_LOAD: begin
+          next_epoch  <= aligned_epoch;
           sched_state <= SCHED_RUN;
         end
         SCHED_RUN: begin
-          if (arm_now || miss_now) next_epoch <= next_epoch + SAMPLE_N_W'(period);
+          if (arm_now || miss_now) next_epoch <= following_epoch;
         end
         default: sched_state <= SCHED_OFF;
       endcase
@@ -193,7 +219,8 @@ module kg_meas_latch
           if (read_issue) begin
             read_count <= read_count + 1'b1;
             read_slot  <= read_slot + 1'b1;
-            if (read_slot == slot_t'(kg_build_pkg::CHANNELS_PER_LANE - 1)) read_lane <= read_lane + 1'b1;
+            if (read_slot == slot_t'(kg_build_pkg::CHANNELS_PER_LANE - 1))
+              read_lane <= read_lane + 1'b1;
           end
           if (read_count == CHANNEL_W'(READS) && outstanding == '0) cap_state <= CAP_IDLE;
         end
