@@ -78,10 +78,18 @@ FFT
 For every hypothesis the back end feeds the FFT 16 points, the ten partials
 p[0] to p[9] followed by six zeros, and then the same 16 points again with
 every partial after the code epoch negated. The epoch sample is
-k_e = (40,920 − q) mod 40,920 for code phase q, and the partials m > ⌊k_e/4,092⌋
-are negated. When k_e is 0 the second run equals the first. The first run
+k_e = (40,920 − q) mod 40,920 for code phase q. A partial is negated when most
+of it lies after the epoch, so the partials m > ⌊(k_e − 2,046)/4,092⌋ are
+negated. When k_e is below 2,046 the second run equals the first. The first run
 reads the partials from the buffer and keeps them, so the second run does not
 read the RAM again.
+
+The partial that holds the epoch is split by the sign change and cannot be
+corrected. Note that it must take the sign of its larger part. If it kept its
+own sign whenever the epoch falls inside it, an epoch early in the partial would
+leave nearly a whole partial of the wrong sign. With the signal half a fine bin
+off a bin centre, that gives a second peak three fine bins away as strong as the
+first, outside the exclusion zone of the tracker.
 
 The FFT is a radix-2 decimation-in-frequency pipeline with a single delay
 feedback per stage (delays of 8, 4, 2 and 1 points). It takes one point per
@@ -241,9 +249,13 @@ away. These sidelobes become entries of their own at the same code phase. The
 run with the negated partials makes them stronger, because its spectrum is
 spread when the signal has no sign change. Over all epoch positions and
 Doppler offsets the strongest such sidelobe is 9.4 dB below the peak (12.2 dB
-with the first run alone), so for one strong signal peak1/peak2 can be as low
-as 8.7. Keep t2 below that (0x0880 in 8.8 format) when you search for a single
-signal.
+with the first run alone). When the signal does change sign, the split partial
+raises the sidelobes further. The worst case is an epoch in the middle of a
+partial with the signal half a fine bin off a bin centre, where the sidelobe is
+7.9 dB below the peak and the peak is 2.5 dB below that of an unbroken 10 ms
+integration on a bin centre. So for one strong signal without noise,
+peak1/peak2 can be as low as 6.1. Keep t2 below that (0x0600 in 8.8 format)
+when you search for a single signal.
 
 Reset
 ~~~~~

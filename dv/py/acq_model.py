@@ -168,9 +168,11 @@ def partials(snapshot, replica, carr_rate):
 
 
 def epoch_partial():
+    """Last partial kept in the second run, which negates every partial that lies mostly after the epoch."""
     q = np.arange(CODE_PHASES)
     k_e = (CODE_PHASES - q) % CODE_PHASES
-    return k_e // SAMPLES_PER_MS, k_e == 0
+    half = SAMPLES_PER_MS // 2
+    return (k_e - half) // SAMPLES_PER_MS, k_e < half
 
 
 def powers(p, power_shift):

@@ -19,6 +19,7 @@ module kg_acq_backend
   localparam int TAG_W = HYP_W + 1;
   localparam int POS_W = 4;
   localparam int SETTLE_CYCLES = 3;
+  localparam int HALF_MS = ACQ_SAMPLES_PER_MS / 2;
   localparam logic [HYP_W-1:0] LAST_HYP = HYP_W'(NUM_HYPOTHESES - 1);
 
   typedef enum logic [2:0] {
@@ -178,7 +179,9 @@ module kg_acq_backend
       .release_buffer(pass_q.psum_buffer)
   );
 
-  // Find the millisecond of the code epoch
+  // Find the last partial kept before the epoch
+  // A partial is negated when most of it lies after the epoch. Splitting at the boundary below
+  // the epoch instead leaves a whole partial of the wrong sign when the epoch falls early in it.
   logic [CODE_PHASE_W-1:0] epoch_phase;
   logic [CODE_PHASE_W-1:0] epoch_sample;
   logic [ACQ_MS_W-1:0] epoch_ms;
@@ -189,11 +192,11 @@ module kg_acq_backend
     if (feed_active && !feed_flip && feed_pos == '0) begin
       epoch_phase <= pass_q.base_phase + CODE_PHASE_W'(feed_hyp);
     end
-    epoch_inside <= epoch_phase != '0 && int'(epoch_phase) < CODE_PHASES;
+    epoch_inside <= epoch_phase != '0 && int'(epoch_phase) <= CODE_PHASES - HALF_MS;
     epoch_sample <= CODE_PHASE_W'(CODE_PHASES) - epoch_phase;
     count = '0;
     for (int ms = 1; ms < ACQ_MS_PER_SNAPSHOT; ms++) begin
-      if (int'(epoch_sample) >= ms * ACQ_SAMPLES_PER_MS) count = count + 1'b1;
+      if (int'(epoch_sample) >= ms * ACQ_SAMPLES_PER_MS + HALF_MS) count = count + 1'b1;
     end
     epoch_ms <= count;
   end

@@ -307,13 +307,14 @@ module tb_acq_backend;
       longint y_im[BINS];
       int ke;
       int me;
+      // Negate every partial that lies mostly after the epoch
       ke = epoch_sample(block * H + h);
-      me = ke / ACQ_SAMPLES_PER_MS;
+      me = (ke - ACQ_SAMPLES_PER_MS / 2) / ACQ_SAMPLES_PER_MS;
       for (int m = 0; m < BINS; m++) begin
         in_re[m]   = (m < MS) ? part_re[index][h][m] : 0;
         in_im[m]   = (m < MS) ? part_im[index][h][m] : 0;
-        flip_re[m] = (ke != 0 && m > me) ? -in_re[m] : in_re[m];
-        flip_im[m] = (ke != 0 && m > me) ? -in_im[m] : in_im[m];
+        flip_re[m] = (ke >= ACQ_SAMPLES_PER_MS / 2 && m > me) ? -in_re[m] : in_re[m];
+        flip_im[m] = (ke >= ACQ_SAMPLES_PER_MS / 2 && m > me) ? -in_im[m] : in_im[m];
       end
       model_fft(in_re, in_im, x_re, x_im);
       model_fft(flip_re, flip_im, y_re, y_im);
