@@ -89,7 +89,7 @@ corrected. Note that it must take the sign of its larger part. If it kept its
 own sign whenever the epoch falls inside it, an epoch early in the partial would
 leave nearly a whole partial of the wrong sign. With the signal half a fine bin
 off a bin centre, that gives a second peak three fine bins away as strong as the
-first, outside the exclusion zone of the tracker.
+first, outside the exclusion zone of the tracker (``acq_backend_flip_early``).
 
 The FFT is a radix-2 decimation-in-frequency pipeline with a single delay
 feedback per stage (delays of 8, 4, 2 and 1 points). It takes one point per
@@ -303,6 +303,9 @@ within 90% of a pass time (36,828 cycles) after it is taken.
    * - ``acq_backend_flip``
      - Sign flip at the code epoch, the second run wins and the peak does not
        split
+   * - ``acq_backend_flip_early``
+     - Sign flip 61 samples into partial 4 with the signal between two fine
+       bins, the runner-up at least eight times weaker than the peak
    * - ``acq_backend_offset``
      - Doppler 30 Hz off a fine bin
    * - ``acq_backend_edge``

@@ -327,6 +327,15 @@ def scenario(test, hypotheses, rng):
         sats = [Satellite(prn_a, rng, 42.0, doppler, phase, 0, flip_epoch=0)]
         jobs = [new_job(prn_a, centre, 1, block_of(phase), block_of(phase))]
 
+    elif test == "acq_epoch_early":
+        # The sign changes 61 samples into partial 4, so the second run must negate partial 4 too
+        phase = float(CODE_PHASES - (4 * SAMPLES_PER_MS + 61)) + 0.5
+        centre = int(rng.integers(-60, 60))
+        doppler = (centre + 3) * FINE_BIN_HZ + 25.0
+        sats = [Satellite(prn_a, rng, 45.0, doppler, phase, 0, flip_epoch=0)]
+        jobs = [new_job(prn_a, centre, 1, block_of(phase), block_of(phase))]
+        jobs[0]["t2"] = 4 * 256
+
     elif test == "acq_coarse_edge":
         phase = random_phase(blocks_total)
         centre = int(rng.integers(-60, 60))
@@ -442,7 +451,7 @@ def scenario(test, hypotheses, rng):
 
 TESTS = ["acq_present_absent", "acq_sign_flip", "acq_coarse_edge", "acq_coarse_alias", "acq_wipe_image", "acq_bin_480hz", "acq_fine_30hz",
          "acq_short_follow", "acq_four_after_long", "acq_phase_edges", "acq_code_doppler", "acq_busy_counters",
-         "acq_reset_mid_job", "acq_busy_target"]
+         "acq_reset_mid_job", "acq_busy_target", "acq_epoch_early"]
 
 
 def run(test, build, seed_name, out):

@@ -524,7 +524,7 @@ module tb_acq;
       "acq_busy_target": test_busy_target();
       "acq_present_absent", "acq_sign_flip", "acq_coarse_edge", "acq_coarse_alias", "acq_wipe_image",
           "acq_bin_480hz", "acq_fine_30hz", "acq_short_follow", "acq_four_after_long", "acq_phase_edges",
-          "acq_code_doppler": begin
+          "acq_code_doppler", "acq_epoch_early": begin
         run_jobs();
         check_counters(0, job_count - 1);
       end

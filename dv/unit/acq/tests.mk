@@ -6,7 +6,7 @@ acq_RANDOM_INIT := kg_acq_engine kg_codegen
 
 ACQ_TESTS := acq_present_absent acq_sign_flip acq_coarse_edge acq_coarse_alias acq_wipe_image acq_bin_480hz \
   acq_fine_30hz acq_short_follow acq_phase_edges acq_code_doppler acq_busy_counters acq_reset_mid_job \
-  acq_four_after_long acq_busy_target
+  acq_four_after_long acq_busy_target acq_epoch_early
 
 # Samples, jobs and expected peaks come from the floating-point model
 ACQ_MODEL_DIR := $(OUT)/acq

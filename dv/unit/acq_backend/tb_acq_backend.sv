@@ -851,6 +851,28 @@ module tb_acq_backend;
     check(merged_misses(0) == 0, "peak is not split");
   endtask
 
+  // Noise-free, the runner-up is 16 times weaker, or as strong as the peak if partial 4 keeps its sign
+  task automatic test_flip_early();
+    int q;
+    int h;
+    q = CODE_PHASES - (4 * ACQ_SAMPLES_PER_MS + 61);
+    h = q % H;
+    noise_spread = 300;
+    add_signal(q, 3.5 * 62.5, 2500.0, 1'b1);
+    plan_job(q / H, 1, 1, 1, 2, 8 * 256, 4 * 256);
+    run_job();
+    check_streams();
+    $display("%s: cell %0d best as-is %0d, best flipped %0d, runner-up %0d", test_name, q,
+             as_is_peak[0][h], flipped_peak[0][h], received[0].peaks[1].power);
+    check(received[0].peaks[0].power == ACQ_POWER_W'(flipped_peak[0][h]),
+          "peak power comes from the flipped run");
+    check(phase_of(0) == q && (doppler_of(0) == 3 || doppler_of(0) == 4),
+          "peak at its code phase in fine bin 3 or 4");
+    check(received[0].peaks[0].power >= 8 * received[0].peaks[1].power,
+          "runner-up at least 8 times weaker");
+    check(received[0].pass, "ratio tests pass with t2 of 4");
+  endtask
+
   task automatic test_offset();
     int q;
     q = 10 * H + 7;
@@ -1066,6 +1088,7 @@ module tb_acq_backend;
     case (test_name)
       "acq_backend_plain": test_plain();
       "acq_backend_flip": test_flip();
+      "acq_backend_flip_early": test_flip_early();
       "acq_backend_offset": test_offset();
       "acq_backend_edge": test_edge();
       "acq_backend_wrap": test_wrap();

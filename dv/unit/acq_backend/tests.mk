@@ -12,6 +12,10 @@ TESTS += acq_backend_flip
 acq_backend_flip_BENCH := acq_backend
 acq_backend_flip_SEEDS := amber
 
+TESTS += acq_backend_flip_early
+acq_backend_flip_early_BENCH := acq_backend
+acq_backend_flip_early_SEEDS := amber
+
 TESTS += acq_backend_offset
 acq_backend_offset_BENCH := acq_backend
 acq_backend_offset_SEEDS := amber
