@@ -324,11 +324,12 @@ module tb_acq;
     int truth_cell = int'($floor(truth_phase));
     sample_n_t n_first = sample_n_of[window];
     acq_peak_t peak = result.peaks[0];
+    int doppler = int'(peak.doppler);
     real ratio;
     string label = $sformatf("job %0d", index);
 
     $display("%s: %s result: pass %0d, phase %0d, doppler %0d, power %0d, mean %0d", test_name, label, result.pass,
-             peak.code_phase, $signed(peak.doppler), peak.power, result.noise_mean);
+             peak.code_phase, doppler, peak.power, result.noise_mean);
     $display("%s: %s model: pass %0d, phase %0d, doppler %0d, peak over mean %.1f", test_name, label, predicted,
              model_phase, model_doppler, model_ratio);
     check(result.job == job_of(index), {label, " job fields copied"});
@@ -359,10 +360,10 @@ module tb_acq;
         check(peak.code_phase == truth_cell, $sformatf(
               "%s code phase %0d, exactly %0d expected", label, peak.code_phase, truth_cell));
       end
-      check($signed(peak.doppler) - model_doppler <= 1 && model_doppler - $signed(peak.doppler) <= 1, $sformatf(
-            "%s doppler %0d, model %0d", label, $signed(peak.doppler), model_doppler));
-      check(real'($signed(peak.doppler)) - truth_doppler <= 1.0 && truth_doppler - real'($signed(peak.doppler)) <= 1.0,
-            $sformatf("%s doppler %0d, truth %.2f", label, $signed(peak.doppler), truth_doppler));
+      check(doppler - model_doppler <= 1 && model_doppler - doppler <= 1, $sformatf(
+            "%s doppler %0d, model %0d", label, doppler, model_doppler));
+      check(real'(doppler) - truth_doppler <= 1.0 && truth_doppler - real'(doppler) <= 1.0, $sformatf(
+            "%s doppler %0d, truth %.2f", label, doppler, truth_doppler));
     end
   endtask
 
