@@ -174,12 +174,14 @@ were found while the units were built and that the specification records.
      - Ten partials zero-padded to 16 points leave sidelobes of a strong peak three or more fine bins
        away, outside the two-bin exclusion zone, and each becomes an entry at the peak's code phase. The
        run with the negated partials makes them stronger, so for one strong signal peak1/peak2 can be as
-       low as 8.7 (a sidelobe 9.4 dB below the peak).
+       low as 8.7 (a sidelobe 9.4 dB below the peak). A sign change inside the snapshot lowers it to 6.1
+       when the epoch is in the middle of a partial.
      - minor
-     - None in the design. Keep t2 below 8.7 (0x0880 in 8.8 format) when you search for a single
-       signal.
-     - ``acq_present_absent``, ``acq_backend_plain`` (t2 of 2), ``top_search_absent`` (known issue in
-       survey, a runner-up three fine bins away at a ratio of 2.6)
+     - The second FFT run negates each partial that lies mostly after the code epoch. It had kept the
+       sign of the partial that holds the epoch, which let an early epoch bring the ratio down to 1.
+       Keep t2 below 6.1 (0x0600 in 8.8 format) when you search for a single signal.
+     - ``acq_present_absent``, ``acq_backend_plain`` (t2 of 2), ``acq_epoch_early``,
+       ``acq_backend_flip_early``, ``top_search_absent`` (t2 of 4)
    * - R3-2
      - In survey, when every lane loads at once, each loaded code sits at a short-refill seam and the
        replica asks on every cycle, the first refills land within 142 cycles of the load, while the

@@ -174,6 +174,9 @@ Tests
        n0 against the floating-point model and the signal
    * - ``acq_sign_flip``, ``acq_fine_30hz``
      - A secondary sign change inside the snapshot, and a Doppler 30 Hz off a fine bin
+   * - ``acq_epoch_early``, ``acq_backend_flip_early``
+     - A secondary sign change 61 samples into a partial with the signal between two fine bins,
+       searched with a runner-up threshold of 4
    * - ``acq_coarse_edge``, ``acq_coarse_alias``, ``acq_bin_480hz``
      - Doppler on a coarse-bin edge, a weaker alias in the tile searched first, and 480 Hz above a
        coarse centre (case R2-1)
@@ -303,7 +306,7 @@ Invariants and corner cases
    * - Secondary code wrapping from chip 1799 during a coherent sum
      - ``loop_coherent``
    * - A symbol or secondary-code sign change inside a snapshot
-     - ``acq_sign_flip``, ``acq_backend_flip``
+     - ``acq_sign_flip``, ``acq_backend_flip``, ``acq_epoch_early``, ``acq_backend_flip_early``
    * - Doppler on a coarse-bin edge
      - ``acq_coarse_edge``, ``acq_bin_480hz``, ``acq_backend_edge``
    * - Loss of lock on every channel at once with reacquisition set

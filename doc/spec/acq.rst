@@ -354,10 +354,15 @@ model. The following changes came out of its runs:
   searched samples older than the request.
 * The replica's code NCO starts in the middle of the quarter chip (``acq_code_doppler``). With a
   negative code Doppler the peak had been one cell above the true phase.
+* The second FFT run negates the partial that holds the code epoch when most of it lies after the
+  epoch (``acq_epoch_early``). It had kept that partial's sign, so an epoch 61 samples into a
+  partial gave a runner-up three fine bins from the peak at 1/1.5 of its power, and the peak was
+  reported one fine bin off. The same split caused the runner-up at 1/2.6 of the peak power in the
+  survey run of ``top_search_absent``.
 
-The table gives the runs on the final RTL, with seed amber. Every engine test passed in the team
-simulator in all three builds except ``acq_wipe_image``. The long tests ``acq_four_after_long`` and
-``acq_busy_target`` were not run on the final RTL.
+The table gives the runs on the final RTL, with seed amber. The ``acq_ctl`` and ``acq_array``
+testbenches do not contain the back end, so their runs were not repeated after the change to the
+epoch split.
 
 .. list-table::
    :header-rows: 1
@@ -371,17 +376,20 @@ simulator in all three builds except ``acq_wipe_image``. The long tests ``acq_fo
    * - ``acq_array`` (6 tests, three builds, ``acq_array_doppler`` also with seed elm)
      - pass
      - pass
-   * - ``acq_backend`` (11 tests, survey and lite)
+   * - ``acq_backend`` (12 tests, survey and lite)
      - pass
+     - see below
+   * - ``acq`` (13 short tests, three builds)
      - pass
-   * - ``acq`` (12 short tests, three builds)
-     - pass, except ``acq_wipe_image`` (passes with the 32-entry table)
-     - pass in the layout build, except ``acq_wipe_image``. In survey and lite only
-       ``acq_code_doppler`` and ``acq_short_follow`` were run, and both pass
+     - see below
+   * - ``acq_four_after_long``, ``acq_busy_target`` (long, three builds)
+     - pass (``acq_busy_target`` at 96.6 % array busy, 99.5 % in the layout build)
+     - not run
 
 ``acq_wipe_image`` failed with the eight-entry wipe table, and ``acq_busy_target`` failed the same
 way. In both, the signal is at −575 Hz and the two nearest tiles wipe at −125 Hz and −1,125 Hz.
-With an exact wipe the upper tile wins by only 0.34 dB. The eight-entry table lowered the upper
+With an exact wipe the upper tile wins by only 0.34 dB in ``acq_wipe_image`` and by 1.3 dB in
+``acq_busy_target``. The eight-entry table lowered the upper
 tile by 2.5 dB, because the −125 Hz wipe turns through few entries in each millisecond and its
 images fold onto the signal's fine bin, so the engine reported the signal 16 fine bins too low.
 The table now has 32 entries of nearly constant magnitude (see the array section), and both
