@@ -152,8 +152,7 @@ were found while the units were built and that the specification records.
      - serious
      - The frequency part of the exclusion zone and of the alias rule is two fine bins.
      - ``acq_present_absent``, ``acq_coarse_edge``, ``acq_bin_480hz`` (one satellite without a sign
-       change against a ratio threshold of 2), ``acq_backend_plain``, ``top_search_absent`` (known
-       issue in survey, a runner-up three fine bins away)
+       change against a ratio threshold of 2), ``acq_backend_plain``, ``top_search_absent``
    * - R2-4
      - A four-block job lasts 1.85 M cycles but a snapshot takes 3.27 M to capture, so the next job finds
        the capturing bank incomplete. After a long capture only three of four ring slots are whole.

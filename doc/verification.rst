@@ -261,8 +261,7 @@ Tests
        rules, the start within a quarter chip and 62.5 Hz of the generator, and pull-in to lock
    * - ``top_search_absent``
      - A job for a code that no satellite uses fails the ratio tests and starts no channel, and a
-       present code on the same frozen snapshot passes with its peak on the generator's phase (known
-       issue in survey)
+       present code on the same frozen snapshot passes with its peak on the generator's phase
    * - ``top_job_queue``
      - Eight jobs fill the queue while the engine is disabled, a ninth push is refused with the count,
        the status bit and the interrupt, and the eight are answered in order once it is enabled
@@ -526,6 +525,11 @@ not all reached). ``top_search_absent`` failed in survey as registered. The regi
 never accepted under Verilator in ``top_track``, ``top_reset`` and ``top_random_init`` came from the
 register host model, which drove its outputs on the rising clock edge. It now drives and samples at
 the falling edge, and these tests pass under Verilator.
+
+``top_search_absent`` has passed in survey under both simulators, and in lite under the team
+simulator, since the second FFT run negates each partial that lies mostly after the code epoch.
+Before, its present satellite had a runner-up three fine bins from the peak at 1/2.6 of its power,
+because its epoch falls 61 samples into partial 4.
 
 The long tests were run one at a time. ``acq_busy_target`` passes in survey, lite and the reduced
 build with the 32-entry wipe table, at 96.6 % array busy (99.5 % in the reduced build).

@@ -61,9 +61,6 @@ TESTS += top_search_absent
 top_search_absent_BENCH := top
 top_search_absent_SEEDS := amber
 
-# Known issue in survey: a present code on the frozen snapshot fails its runner-up test (peak ratio 2.6 at 3 fine bins)
-top_search_absent_KNOWN := 1
-
 TESTS += top_job_queue
 top_job_queue_BENCH := top
 top_job_queue_SEEDS := amber
