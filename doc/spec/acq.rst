@@ -378,13 +378,16 @@ epoch split.
      - pass
    * - ``acq_backend`` (12 tests, survey and lite)
      - pass
-     - see below
+     - pass
    * - ``acq`` (13 short tests, three builds)
      - pass
-     - see below
+     - pass in the layout build, survey and lite not run
    * - ``acq_four_after_long``, ``acq_busy_target`` (long, three builds)
      - pass (``acq_busy_target`` at 96.6 % array busy, 99.5 % in the layout build)
      - not run
+
+``acq_busy_target`` had failed its Doppler check on the RTL before the 32-entry wipe table, as
+described below.
 
 ``acq_wipe_image`` failed with the eight-entry wipe table, and ``acq_busy_target`` failed the same
 way. In both, the signal is at −575 Hz and the two nearest tiles wipe at −125 Hz and −1,125 Hz.
