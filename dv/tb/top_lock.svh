@@ -11,20 +11,30 @@ if (1) begin : top_lock
   int symbol_records[2];
   int symbol_agree[2];
   longint locked_at[2];
+  bit polarity_before[2];
 
-  // Compare a symbol record with the generator once polarity is taken from the pilot and its secondary chip
+  // Compare a symbol record with the generator once polarity is taken from the pilot and its secondary chip.
+  // The soft symbol carries the polarity in force before its dump, so take that off first. The truth is read
+  // in the middle of the code period, because a replica a sample behind the signal would read the next period
+  // at its last sample.
   function automatic void check_symbol(int index, track_record_t record);
     int channel = CHANNELS[index];
-    longint last = longint'({record.sample_hi, record.sample_lo}) - 1;
+    longint middle = longint'({record.sample_hi, record.sample_lo}) - 1 - SAMPLE_RATE_HZ / 200;
     int antenna = env.models[channel].antenna;
-    kg_truth_t truth = env.generator.truth(satellites[index], antenna, last + env.antenna_offset[antenna]);
+    kg_truth_t truth = env.generator.truth(satellites[index], antenna, middle + env.antenna_offset[antenna]);
     int pilot_sign = (record.pilot_i < 0) ? -1 : 1;
     int secondary_sign = truth.secondary_chip ? -1 : 1;
     int polarity = pilot_sign * secondary_sign;
-    int soft_sign = (record.soft_symbol < 0) ? -1 : 1;
+    int soft_sign = ((record.soft_symbol < 0) ^ polarity_before[index]) ? -1 : 1;
     int symbol_sign = truth.symbol ? -1 : 1;
     symbol_records[index]++;
-    if (soft_sign * polarity == symbol_sign) symbol_agree[index]++;
+    if (soft_sign * polarity == symbol_sign) begin
+      symbol_agree[index]++;
+    end else begin
+      $display("[%0d] channel %0d symbol at %0d: soft %0d, pilot %0d, polarity before %0d, truth %0d chip %0d",
+               env.cycle, channel, middle + 1 + SAMPLE_RATE_HZ / 200, record.soft_symbol, record.pilot_i,
+               polarity_before[index], truth.symbol, truth.secondary_chip);
+    end
   endfunction
 
   // Look at the records before the models consume them
@@ -39,10 +49,12 @@ if (1) begin : top_lock
                    real'(record.cn0) / 256.0);
         end
         if (record.flags[FLAG_SYMBOL] && record.track_state == TRACK_LOCKED) check_symbol(c, record);
+        polarity_before[c] = record.flags[FLAG_POLARITY];
         if (trace_records) begin
-          $display("  channel %0d dump %0d: state %0d flags %h pll %0d fll %0d dll %0d rate %0d prompt %0d %0d",
-                   CHANNELS[c], {record.sample_hi, record.sample_lo}, record.track_state, record.flags, record.pll_disc,
-                   record.fll_disc, record.dll_disc, record.carr_rate, record.pilot_i, record.pilot_q);
+          $display("  channel %0d dump %0d: state %0d flags %h pll %0d fll %0d dll %0d rate %0d pilot %0d %0d %0d",
+                   CHANNELS[c], {record.sample_hi, record.sample_lo}, record.track_state, record.flags,
+                   record.pll_disc, record.fll_disc, record.dll_disc, record.carr_rate, record.pilot_i, record.pilot_q,
+                   record.soft_symbol);
         end
       end
     end
@@ -60,6 +72,7 @@ if (1) begin : top_lock
     satellites[0] = env.add_satellite(45.0);
     satellites[1] = env.add_satellite(45.0);
     locked_at = '{-1, -1};
+    polarity_before = '{1'b0, 1'b0};
     env.quiet = 1'b1;
     env.power_up();
     env.wait_codegen_ready(300_000);
