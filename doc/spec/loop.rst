@@ -569,6 +569,15 @@ The state machine runs once per live dump, after the detectors.
      - Any
      - Stays lost until the next INIT
 
+The pull-in time depends mostly on the carrier phase error at the start,
+because the Costas error is weakest near a quarter cycle. At 45 dB-Hz with
+B\ :sub:`n` = B\ :sub:`f` = 10 Hz and ``lock_count`` = 10, a channel started
+on the true rate with a phase error of 0.17 to 0.24 cycle set PLL lock 51 to
+89 ms after its start in ``make test-loop_lock_time`` (both builds, both
+simulators). The two channels of ``top_lock``, whose phases are random,
+reached ``TRACK_LOCKED`` 44 to 104 ms after their start (both builds, team
+simulator).
+
 A locked channel whose PLL lock alone drops keeps tracking, so a carrier
 transient (such as the one after the switch to 10 ms) is reported in the
 flags without ending the track, as long as the frequency is held.
