@@ -45,7 +45,8 @@ py-model:
 	@mkdir -p $(OUT)/py
 	$(PYTHON) dv/py/kg_b1c_model.py --out $(OUT)/py/kg_b1c_model.json
 
-# Known issue: one of the two channels does not reach the locked state
+# Known issue in lite: channel 0 locks 104 ms after its start from its random carrier phase, which leaves
+# room for five of the six symbols in 150 ms. Passes in survey under the team simulator; not run in Verilator.
 top_lock_KNOWN := 1
 
 # A 10 ms snapshot capture, then pull-in to lock on the handed-off channel
@@ -53,7 +54,7 @@ TESTS += top_search_lock
 top_search_lock_BENCH := top
 top_search_lock_SEEDS := amber
 top_search_lock_LONG := 1
-# Known issue in survey: the handed-off channel is still in pull-in without PLL lock after 90 ms
+# Passes in survey under the team simulator (lock 93 ms after the handoff); not yet run in lite or Verilator
 top_search_lock_KNOWN := 1
 
 # Each of these waits for one 10 ms snapshot capture (3.3 M cycles) before its first search
