@@ -54,8 +54,6 @@ TESTS += top_search_lock
 top_search_lock_BENCH := top
 top_search_lock_SEEDS := amber
 top_search_lock_LONG := 1
-# Passes in both builds under the team simulator (lock 93 ms after the handoff in survey); not yet run in Verilator
-top_search_lock_KNOWN_verilator := 1
 
 # Each of these waits for one 10 ms snapshot capture (3.3 M cycles) before its first search
 TESTS += top_search_absent
