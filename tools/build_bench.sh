@@ -17,16 +17,23 @@ list=$dir/files.f
 printf '%s\n' "rtl/build/$build/kg_build_pkg.sv" "-f rtl/kg_common.f" "-f $files" > "$list"
 
 echo "build $bench build=$build simulator=$simulator"
-start=$(date +%s)
+times=$dir/time.txt
+rm -f "$times"
+
+# Add each step's wall and processor seconds to the build's total
+timed() {
+  /usr/bin/time -a -o "$times" -f "%e %U %S" "$@"
+}
+
 case $simulator in
   poppy)
     # The simulator compiles on every run, so only check that the bench elaborates
-    poppy sim --lint-only -f "$list" --top "$top" > "$dir/build.log" 2>&1
+    timed poppy sim --lint-only -f "$list" --top "$top" > "$dir/build.log" 2>&1
     status=$?
 
     # Refuse a random-start module that is not in the sources, which the simulator would ignore
     if [ "$status" -eq 0 ]; then
-      poppy pp -E -f "$list" > "$dir/source.txt" 2>> "$dir/build.log"
+      timed poppy pp -E -f "$list" > "$dir/source.txt" 2>> "$dir/build.log"
       for module in $random_modules; do
         if ! grep -Eq "^\s*module\s+$module\b" "$dir/source.txt"; then
           echo "random-start module $module not found" >> "$dir/build.log"
@@ -45,7 +52,7 @@ case $simulator in
       export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
       make_flags="$make_flags OBJCACHE=ccache"
     fi
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+    timed verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
       -O1 --output-split 4000 -MAKEFLAGS "$make_flags" --top-module "$top" -f "$list" \
       -Mdir "$dir/obj" -j "$jobs" > "$dir/build.log" 2>&1
     status=$?
@@ -56,11 +63,15 @@ case $simulator in
     ;;
 esac
 
+# Sum the steps' seconds
+read -r wall cpu < <(awk '{ wall += $1; cpu += $2 + $3 } END { printf "%.0f %.0f\n", wall, cpu }' "$times" 2> /dev/null)
+echo "${wall:-0} ${cpu:-0}" > "$times"
+
 if [ "$status" -eq 0 ]; then
   echo ok > "$dir/status"
-  echo "built $bench build=$build simulator=$simulator in $(($(date +%s) - start)) s"
+  echo "built $bench build=$build simulator=$simulator in ${wall:-0} s wall, ${cpu:-0} s cpu"
 else
   echo failed > "$dir/status"
   tail -n 20 "$dir/build.log"
-  echo "build of $bench failed, build=$build simulator=$simulator"
+  echo "build of $bench failed, build=$build simulator=$simulator, after ${wall:-0} s wall, ${cpu:-0} s cpu"
 fi

@@ -17,6 +17,8 @@ run_dir=$out/$test_name.$build.$seed_name.$simulator
 rm -rf "$run_dir"
 mkdir -p "$run_dir"
 log=$run_dir/log
+times=$run_dir/time.txt
+timed=(/usr/bin/time -o "$times" -f "%e %U %S")
 
 echo "run $test_name build=$build seed=$seed_name simulator=$simulator"
 if [ "$(cat "$bench_dir/status" 2>/dev/null)" != ok ]; then
@@ -34,14 +36,14 @@ else
         echo "no design module named for a random start" > "$log"
         status=1
       else
-        poppy sim -f "$bench_dir/files.f" --top "$top" --seed "$seed" "--two-state=random:$seed" "${two_state[@]}" \
+        "${timed[@]}" poppy sim -f "$bench_dir/files.f" --top "$top" --seed "$seed" "--two-state=random:$seed" "${two_state[@]}" \
           "+test=$test_name" "+seed_name=$seed_name" $extra > "$log" 2>&1
         status=$?
       fi
       ;;
     verilator)
       # Verilator takes seeds below 2^31 only
-      "$bench_dir/obj/V$top" "+test=$test_name" "+seed_name=$seed_name" "+verilator+seed+$((seed % 2147483646 + 1))" \
+      "${timed[@]}" "$bench_dir/obj/V$top" "+test=$test_name" "+seed_name=$seed_name" "+verilator+seed+$((seed % 2147483646 + 1))" \
         +verilator+rand+reset+2 $extra > "$log" 2>&1
       status=$?
       ;;
@@ -52,10 +54,15 @@ else
   esac
 fi
 
+# Keep the run's wall and processor seconds, the last line of the time file
+read -r wall cpu < <(tail -n 1 "$times" 2> /dev/null | awk '{ printf "%.0f %.0f\n", $1, $2 + $3 }')
+echo "${wall:-0} ${cpu:-0}" > "$times"
+spent="${wall:-0} s wall, ${cpu:-0} s cpu"
+
 # Pass needs exit 0 and a closing count with no failure
 if [ "$status" -eq 0 ] && grep -Eq "^${test_name}: [1-9][0-9]* passed, 0 failed\s*$" "$log"; then
-  echo "PASS $test_name $build $seed_name $simulator"
+  echo "PASS $test_name $build $seed_name $simulator in $spent"
 else
   tail -n 20 "$log"
-  echo "FAIL $test_name $build $seed_name $simulator"
+  echo "FAIL $test_name $build $seed_name $simulator in $spent"
 fi
