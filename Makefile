@@ -14,12 +14,16 @@ include $(sort $(wildcard dv/unit/*/tests.mk))
 # Runs are named test.build.seed.simulator and testbenches bench.build.simulator
 field = $(word $(1),$(subst ., ,$(2)))
 test_builds = $(or $($(1)_BUILDS),$($($(1)_BENCH)_BUILDS))
-run_names = $(foreach b,$(call test_builds,$(1)),$(foreach s,$(2),$(foreach m,$(SIMULATORS),$(1).$(b).$(s).$(m))))
-# A test may limit the builds that a simulator runs in CI (<test>_CI_BUILDS_<simulator>); the others go to test-long
-ci_builds = $(or $($(1)_CI_BUILDS_$(2)),$(call test_builds,$(1)))
-ci_run_names = $(foreach m,$(SIMULATORS),$(foreach b,$(call ci_builds,$(1),$(m)),$(foreach s,$(2),$(1).$(b).$(s).$(m))))
-rest_run_names = $(foreach m,$(SIMULATORS),$(foreach b,$(filter-out $(call ci_builds,$(1),$(m)),$(call test_builds,$(1))), \
-  $(foreach s,$(2),$(1).$(b).$(s).$(m))))
+# Name the runs of test $(1) on seeds $(2) in the builds that function $(3) gives each simulator
+runs_in = $(foreach m,$(SIMULATORS),$(foreach b,$(call $(3),$(1),$(m)),$(foreach s,$(2),$(1).$(b).$(s).$(m))))
+
+# A test may limit the builds that a simulator runs in CI (<test>_CI_BUILDS_<simulator>, none for no
+# build); the others go to test-long
+ci_builds = $(filter $(call test_builds,$(1)),$(or $($(1)_CI_BUILDS_$(2)),$(call test_builds,$(1))))
+rest_builds = $(filter-out $(call ci_builds,$(1),$(2)),$(call test_builds,$(1)))
+run_names = $(call runs_in,$(1),$(2),test_builds)
+ci_run_names = $(call runs_in,$(1),$(2),ci_builds)
+rest_run_names = $(call runs_in,$(1),$(2),rest_builds)
 bench_names = $(foreach b,$($(1)_BUILDS),$(foreach m,$(SIMULATORS),$(1).$(b).$(m)))
 run_bench = $($(call field,1,$(1))_BENCH).$(call field,2,$(1)).$(call field,4,$(1))
 
@@ -42,17 +46,21 @@ BENCH_SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o
 PYTHON ?= /usr/bin/python3
 export PYTHON
 
+# The tests.mk files above hold rules of their own, so name the default goal
+.DEFAULT_GOAL := all
 all: ci
 
-# Checks run by continuous integration
+# Checks run by continuous integration, each with its wall and processor seconds
+timed_step = /usr/bin/time -f "$(1) took %e s wall, %U s user and %S s system cpu" $(MAKE) --no-print-directory $(1)
+
 ci:
-	@$(MAKE) --no-print-directory lint
-	@$(MAKE) --no-print-directory test
-	@$(MAKE) --no-print-directory elab
-	@$(MAKE) --no-print-directory mutants
+	@+$(call timed_step,lint)
+	@+$(call timed_step,test)
+	@+$(call timed_step,elab)
+	@+$(call timed_step,mutants)
 
 list-tests:
-	@$(foreach t,$(TESTS),echo "$(t) bench=$($(t)_BENCH) builds=$(call test_builds,$(t)) seeds=$($(t)_SEEDS)$(if $($(t)_LONG_SEEDS), long-seeds=$($(t)_LONG_SEEDS))$(if $($(t)_LONG), long)$(if $($(t)_KNOWN), known-issue)";)
+	@$(foreach t,$(TESTS),echo "$(t) bench=$($(t)_BENCH) builds=$(call test_builds,$(t)) seeds=$($(t)_SEEDS)$(if $($(t)_LONG_SEEDS), long-seeds=$($(t)_LONG_SEEDS))$(foreach m,$(SIMULATORS),$(if $($(t)_CI_BUILDS_$(m)), ci-builds-$(m)=$(or $(call ci_builds,$(t),$(m)),none)))$(if $($(t)_LONG), long)$(if $($(t)_KNOWN), known-issue)";)
 
 # Build each testbench once per build and simulator
 benches: $(addprefix $(OUT)/bench/,$(addsuffix /status,$(ALL_BENCHES)))
@@ -89,8 +97,14 @@ define summarize
 	done; \
 	echo "known issues failing: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
+	$(call add_times,runs,$(addprefix $(OUT)/runs/,$(addsuffix /time.txt,$(1)))); \
+	$(call add_times,testbenches,$(addprefix $(OUT)/bench/,$(addsuffix /time.txt,$(sort $(foreach r,$(1),$(call run_bench,$(r))))))); \
 	test $$fail -eq 0
 endef
+
+# Add up the wall and processor seconds in the time files $(2)
+add_times = cat /dev/null $(2) 2> /dev/null | \
+  awk '{ wall += $$1; cpu += $$2 } END { printf "$(1): %d s wall, %d s cpu (%.1f cpu-min)\n", wall, cpu, cpu / 60 }'
 
 $(OUT)/known.txt: FORCE
 	@mkdir -p $(@D)
