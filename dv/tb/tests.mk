@@ -14,9 +14,11 @@ top_track_BENCH := top
 top_track_SEEDS := amber birch
 top_track_LONG_SEEDS := cedar
 
+# Verilator runs this in make test-long only, at one to two minutes a run
 TESTS += top_raw
 top_raw_BENCH := top
 top_raw_SEEDS := amber birch
+top_raw_CI_BUILDS_verilator := none
 top_raw_LONG_SEEDS := cedar
 
 TESTS += top_reset
@@ -56,10 +58,12 @@ top_search_lock_LONG := 1
 # Known issue in survey: the handed-off channel is still in pull-in without PLL lock after 90 ms
 top_search_lock_KNOWN := 1
 
-# Each of these waits for one 10 ms snapshot capture (3.3 M cycles) before its first search
+# Each of these waits for one 10 ms snapshot capture (3.3 M cycles) before its first search, so
+# Verilator, at five to ten minutes a run, runs them in make test-long only
 TESTS += top_search_absent
 top_search_absent_BENCH := top
 top_search_absent_SEEDS := amber
+top_search_absent_CI_BUILDS_verilator := none
 
 # Known issue in survey: a present code on the frozen snapshot fails its runner-up test (peak ratio 2.6 at 3 fine bins)
 top_search_absent_KNOWN := 1
@@ -67,6 +71,7 @@ top_search_absent_KNOWN := 1
 TESTS += top_job_queue
 top_job_queue_BENCH := top
 top_job_queue_SEEDS := amber
+top_job_queue_CI_BUILDS_verilator := none
 
 TESTS += top_pps
 top_pps_BENCH := top
@@ -80,13 +85,16 @@ TESTS += top_blanking
 top_blanking_BENCH := top
 top_blanking_SEEDS := amber birch
 
+# Verilator runs this and top_move in make test-long only, at two to six minutes a run
 TESTS += top_stream
 top_stream_BENCH := top
 top_stream_SEEDS := amber
+top_stream_CI_BUILDS_verilator := none
 
 TESTS += top_move
 top_move_BENCH := top
 top_move_SEEDS := amber
+top_move_CI_BUILDS_verilator := none
 
 # Lock, then hundreds of milliseconds of 10 ms dumps before the synchronizer has its signs
 TESTS += top_sec_sync

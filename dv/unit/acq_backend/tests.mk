@@ -47,3 +47,6 @@ acq_backend_reset_SEEDS := amber
 TESTS += acq_backend_tie
 acq_backend_tie_BENCH := acq_backend
 acq_backend_tie_SEEDS := amber
+
+# Verilator takes about nine minutes to build this testbench, so CI builds it in survey only
+$(foreach t,$(filter acq_backend_%,$(TESTS)),$(eval $(t)_CI_BUILDS_verilator := survey))
