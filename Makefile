@@ -129,6 +129,10 @@ test-%: $(OUT)/known.txt
 	@$(MAKE) --no-print-directory $(addprefix $(OUT)/runs/,$(addsuffix .result,$(call run_names,$*,$($*_SEEDS))))
 	$(call summarize,$(call run_names,$*,$($*_SEEDS)))
 
+# Name the runs of one test: make runs-NAME
+runs-%:
+	@echo $(call run_names,$*,$($*_SEEDS))
+
 # Lint each shipped build
 lint:
 	@mkdir -p $(OUT)/lint

@@ -38,20 +38,31 @@ PY
     echo "$id gone" > "$out/$id.verdict"
     return
   fi
-  # A run past the time limit is not a kill
-  (cd "$copy" && timeout "$time_limit" make --no-print-directory "test-$test_name" 'SIMULATORS=$(PRIMARY_SIMULATOR)' \
-    > mutant.log 2>&1)
-  if [ $? -eq 124 ]; then
-    echo "$id timed-out" > "$out/$id.verdict"
-    return
-  fi
-  # Only a check or the cycle watchdog counts as a kill, never a build error
-  # A failed check (an error line or a closing count with failures) or the watchdog kills it
-  if grep -Eq "^(ERROR|FATAL): |: [0-9]+ passed, [1-9][0-9]* failed" "$copy"/build/make/runs/*/log 2>/dev/null; then
-    echo "$id killed" > "$out/$id.verdict"
-  else
-    echo "$id survived" > "$out/$id.verdict"
-  fi
+  # Run the test's builds and seeds one at a time, and stop at the first run that kills the mutant
+  local runs run verdict=survived
+  local deadline=$((SECONDS + time_limit))
+  runs=$(cd "$copy" && make -s --no-print-directory "runs-$test_name" 'SIMULATORS=$(PRIMARY_SIMULATOR)')
+  for run in $runs; do
+    # A run past the time limit is not a kill
+    if [ "$SECONDS" -ge "$deadline" ]; then
+      verdict=timed-out
+      break
+    fi
+    (cd "$copy" && timeout $((deadline - SECONDS)) make --no-print-directory "build/make/runs/$run.result" \
+      'SIMULATORS=$(PRIMARY_SIMULATOR)' >> mutant.log 2>&1)
+    if [ $? -eq 124 ]; then
+      verdict=timed-out
+      break
+    fi
+
+    # A failed check (an error line or a closing count with failures) or the watchdog kills it, never a
+    # build error
+    if grep -Eq "^(ERROR|FATAL): |: [0-9]+ passed, [1-9][0-9]* failed" "$copy/build/make/runs/$run/log" 2> /dev/null; then
+      verdict=killed
+      break
+    fi
+  done
+  echo "$id $verdict" > "$out/$id.verdict"
 }
 
 while IFS=$'\t' read -r id unit file line kind operator old new test_name; do
