@@ -48,5 +48,6 @@ TESTS += acq_backend_tie
 acq_backend_tie_BENCH := acq_backend
 acq_backend_tie_SEEDS := amber
 
-# Verilator takes about nine minutes to build this testbench, so CI builds it in survey only
-$(foreach t,$(filter acq_backend_%,$(TESTS)),$(eval $(t)_CI_BUILDS_verilator := survey))
+# Verilator takes about nine minutes to build this testbench for one-second runs, so make test-long
+# runs it. The engine's tests run the back end under Verilator in make test
+$(foreach t,$(filter acq_backend_%,$(TESTS)),$(eval $(t)_CI_BUILDS_verilator := none))
