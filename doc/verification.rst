@@ -392,6 +392,9 @@ whole testbench from random values. A test can also set these variables:
      - Files made before the run and plusargs of the run, with ``%`` standing for the build
    * - ``<test>_BUILDS``
      - Builds of the test, if fewer than those of its testbench
+   * - ``<test>_CI_BUILDS_<simulator>``
+     - Builds that ``make test`` runs under that simulator, or ``none``. The test's other builds
+       under that simulator run in ``make test-long``
 
 The make targets are these:
 
@@ -402,9 +405,11 @@ The make targets are these:
    * - Target
      - Runs
    * - ``make test``
-     - Every test that is not long, on each of its seeds, in each build under both simulators
+     - Every test that is not long, on each of its seeds, in each of its CI builds under both
+       simulators
    * - ``make test-long``
-     - The long tests, and the top-level tests on their third seed (``cedar``)
+     - The long tests, the runs left out of ``make test`` by ``<test>_CI_BUILDS_<simulator>``, and
+       the top-level tests on their third seed (``cedar``)
    * - ``make test-NAME``
      - One test on its seeds
    * - ``make benches``
@@ -424,53 +429,141 @@ Continuous integration
 does not build, a run that crashes or ends without its closing line, and a mutant that survives and is
 not listed in ``dv/mutants/open.tsv``. It runs with an empty ``HOME``.
 
-The figures below were taken on the tree before the acquisition engine, the synchronizer and their
-tests were added. ``make test`` now has about 690 runs, among them the acquisition tests at full size
-in the simulator and the new top-level tests, several of which capture a 10 ms snapshot first. Its
-time on a 2-core machine has not been measured, and it may exceed the 120 minutes that continuous
-integration allows there.
-
-The last full run was taken on a shared 8-core machine with its load average near 25, with two jobs
-(``CI_JOBS=2``), so its wall times are upper bounds for a 2-core machine of its own. The processor
-time is the better measure of the work.
+``make test`` keeps every unit test in both builds under both simulators and every top-level test in
+both builds in the simulator. A few testbenches run for minutes under Verilator where the simulator
+takes seconds, and their Verilator runs are left to ``make test-long``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 35 20 45
+
+   * - Tests
+     - Verilator builds in ``make test-long``
+     - Reason
+   * - Acquisition engine (``acq_*``)
+     - survey, lite
+     - About 6,000 cycles per second while the 1,024-cell array runs. ``make test`` runs them in the
+       reduced build
+   * - Acquisition back end (``acq_backend_*``)
+     - survey, lite
+     - The testbench takes nine minutes of processor time to build, and each run takes a second. The
+       engine's tests in the reduced build run the back end under Verilator
+   * - ``top_search_absent``, ``top_job_queue``
+     - survey, lite
+     - 300 to 510 s a run, most of it spent on a 10 ms snapshot capture
+   * - ``top_stream``, ``top_move``
+     - survey, lite
+     - 120 to 350 s a run
+   * - ``top_raw``
+     - survey, lite
+     - 50 to 90 s a run, on two seeds
+
+Under Verilator, ``make test`` keeps the top-level tests that have found faults that only Verilator
+showed (``top_track``, ``top_reset`` and ``top_random_init``) in both builds on both seeds, together
+with the short top-level tests. The run times in the table are wall seconds from a full run on a
+loaded 8-core machine.
+
+Every testbench build and every run writes its wall and processor seconds to ``time.txt`` beside its
+log and prints them on its closing line. The test targets add them up, and ``make ci`` prints the
+wall and processor time of each step.
+
+Verilator at the top level
+--------------------------
+
+The top-level tests take up to eight times longer under Verilator than in the simulator. A
+profile of ``top_track`` in survey under Verilator (``perf record``, 110 s of processor time) puts
+84 % of the time in the design's clocked processes and less than 5 % in the testbench's classes,
+source models and the scheduler of ``--timing``. Verilator evaluates every clocked process of the
+design on every core clock, the 1,024 cells of the search array and all 48 channels included, even
+while they are idle. The testbench was therefore left as it was.
+
+Stronger optimization gains little against its build time. The survey top was built with each
+variant below, and the two ``top_track`` runs (survey, ``amber``) ran side by side on the same loaded
+machine. Both passed with 204 checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Verilator and C++ optimization
+     - Build, processor time
+     - ``top_track`` run, processor time
+   * - ``-O1`` and ``-O1`` (in use)
+     - 15.2 min
+     - 114 s
+   * - ``-O3`` and ``-O2``
+     - 30.8 min
+     - 106 s
+
+The build keeps ``-O1``. ``--x-assign unique`` costs nothing at run time, because the generated
+code draws no random values after the start, and ``--x-initial unique`` gives the random start.
+Verilator's ``--threads`` was not tried, because continuous integration already runs one job per
+core.
+
+Measured time
+-------------
+
+``make ci`` keeps both cores of a 2-core machine busy until its last few runs, so its wall time there
+is about half of its processor time. The processor times below were taken on the team's 8-core
+machine, shared with other work at a load average of 18 to 26, from the seconds that every build and
+run printed. Where a figure is scaled, it comes from the wall times of the last full run on the same
+machine, multiplied by the ratio of processor time to that wall time of the builds or runs that were
+measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 16 38
 
    * - Step
-     - Wall time
      - Processor time
-   * - ``make lint`` and ``make test`` (368 runs, 20 Verilator builds)
-     - 62.6 min
-     - 63.7 min
-   * - Top-level Verilator build, lite and survey (part of the above)
-     - 15.2 and 19.3 min
-     - not taken apart
+     - Source
+   * - ``make lint``
+     - 0.3 min
+     - measured
+   * - Verilator builds of the top level, survey and lite
+     - 15.2 and 13.1 min
+     - measured
+   * - Verilator builds of the 28 unit testbenches
+     - about 33 min
+     - 22 measured (29.3 min), the others scaled by 1.4
+   * - ``make test`` runs under Verilator (301 runs)
+     - about 41 min
+     - 182 measured (28.1 min), the others scaled by 1.06
+   * - ``make test`` runs in the simulator (359 runs)
+     - about 35 min
+     - 211 measured on the simulator's default threads, the others scaled by 1.7, and all of them
+       by 0.79 for one thread (``top_track`` took 42 s of processor time on one thread and 53 s on
+       the default)
    * - ``make elab``
-     - 1.4 s
-     - not taken apart
-   * - ``make mutants`` (two copies at once, 30 rows)
-     - 3.3 min
-     - 7.6 min
+     - 2.5 s
+     - measured
+   * - ``make mutants`` (40 rows, two at a time)
+     - 6.4 min
+     - measured, 5.8 min of wall time
+   * - Total
+     - about 144 min
+     -
 
-The processor time of lint, test and mutants, spread over two cores, gives about 36 minutes, and over
-eight cores about 9 minutes. The survey top's Verilator build takes about 8 minutes of processor time
-on one core and sets the least wall time of ``make test``. The run was made with the code generator's
-tests already in one testbench. Of its runs, 307 passed, 20 failed as registered known issues and 41
-failed. Forty of these were mended afterwards and passed when run again: the DMA testbench lacked its
-include folder, and Verilator refused a reference from a task into a generate loop of the code
-generator's store test. The last is ``mgr_timing`` in the survey build under Verilator, a test that
-the channel manager's new testbench no longer has. All 28 mutant rows that are neither waived nor open
-were killed, M03 after a second run once the runner followed its moved line. Before the change,
-continuous integration took about 35 minutes on eight cores.
+On a 2-core machine of its own, ``.ci/run`` should therefore take about 72 minutes. Before the
+Verilator runs were moved to ``make test-long``, the same steps took 204 minutes of processor time in
+a run with eight jobs on the 8-core machine (31 minutes of wall time), at least 102 minutes on two
+cores.
+
+A run of ``.ci/run`` on a clean clone with an empty ``HOME``, held to two of the machine's eight
+cores with ``taskset`` (``CI_JOBS=2``), was stopped after 117 minutes, before its end. It had passed
+lint, built 24 Verilator testbenches and finished 393 of its 671 runs. All of them passed except
+``top_search_absent`` in survey in the simulator, a registered known issue. Other work on the machine
+left it less than one core, so its wall time does not measure a 2-core machine of its own. That run
+was made before the simulator ran on one thread, before the mutant runner stopped at the first kill
+and before the acquisition back end left ``make test`` under Verilator, and its processor times are
+part of the table above.
 
 Mutants
 -------
 
 Every row of ``dv/mutants/mutants.tsv`` is a deliberate test bug, planted in a copy of the sources and
-never in the product. ``make mutants`` runs each row's test in both builds on its seeds under the
-simulator. A mutant is killed only by a failed check or the cycle watchdog, never by a build error or
+never in the product. ``make mutants`` runs each row's test under the simulator in its builds and on
+its seeds, one run at a time, and stops at the first run that kills the mutant. A mutant is killed only by a failed check or the cycle watchdog, never by a build error or
 the wall-clock limit. If edits above a row's line moved it, the runner takes the line with the row's
 text nearest to its line number, and it counts the row as gone when no line has that text.
 
@@ -541,8 +634,8 @@ machine, passed lint, 692 runs of ``make test`` with two registered known-issue 
 (``top_search_absent`` in survey under both simulators) and ``make elab`` in 31 minutes of wall time
 and 205 minutes of processor time, mutants included. Its mutant step failed on M18, which no test of
 the rewritten register-file testbench catches. M18 is now listed as open, and the
-run was not repeated. At 205 processor-minutes, the same work on two cores would take well over the
-120 minutes that continuous integration allows.
+run was not repeated. That run still had every top-level test under Verilator in ``make test``, and
+"Measured time" above gives the time of the present set.
 
 Not run yet
 -----------
