@@ -51,3 +51,7 @@ acq_backend_reset_SEEDS := amber
 TESTS += acq_backend_tie
 acq_backend_tie_BENCH := acq_backend
 acq_backend_tie_SEEDS := amber
+
+# Verilator takes about nine minutes to build this testbench for one-second runs, so make test-long
+# runs it. The engine's tests run the back end under Verilator in make test
+$(foreach t,$(filter acq_backend_%,$(TESTS)),$(eval $(t)_CI_BUILDS_verilator := none))
