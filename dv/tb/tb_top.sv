@@ -32,6 +32,7 @@ module tb_top;
   `include "top_stream.svh"
   `include "top_move.svh"
   `include "top_sec_sync.svh"
+  `include "top_coherent.svh"
   `include "top_reacq.svh"
   `include "top_timing_modes.svh"
   `include "top_blank_boundary.svh"
@@ -56,6 +57,7 @@ module tb_top;
       "top_stream",
       "top_move",
       "top_sec_sync",
+      "top_coherent",
       "top_reacq",
       "top_mark_stamp",
       "top_pps_modes",

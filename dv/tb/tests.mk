@@ -94,6 +94,12 @@ top_sec_sync_BENCH := top
 top_sec_sync_SEEDS := amber
 top_sec_sync_LONG := 1
 
+# Sync, then 20 ms and 100 ms pilot sums across the wrap of the secondary code
+TESTS += top_coherent
+top_coherent_BENCH := top
+top_coherent_SEEDS := amber
+top_coherent_LONG := 1
+
 # Lock of four channels before the loss, then a search per channel
 TESTS += top_reacq
 top_reacq_BENCH := top
