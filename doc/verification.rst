@@ -267,9 +267,19 @@ Tests
      - Four locked channels lose lock together with reacquisition set, and each one is searched and
        then restarted or released, with none left pending
    * - ``top_sec_sync`` (long)
-     - A channel started on a wrong secondary index synchronizes, then every record's secondary index,
-       polarity and soft-symbol sign match the generator and the code phase is right over the whole
-       secondary period
+     - A channel started on a wrong secondary index with its carrier half a cycle off synchronizes on
+       16 signs (``LOOP_SYNC_CTRL`` with N, threshold 16 and margin 1). The result's offset and
+       polarity match the generator, then every record's secondary index and chip, polarity and
+       soft-symbol sign match it, and every measurement's transmit time is within a quarter chip of
+       the generator's over the whole secondary period, while the same record one secondary chip
+       either way is not
+   * - ``top_coherent`` (long)
+     - Two channels on one satellite synchronize, then one is set to 20 ms at 4 Hz and the other to
+       20 ms and then 100 ms at 0.5 Hz by LOOP commits, timed so that one interval of each spans the
+       wrap of the secondary code from chip 1799 to 0. Every closing record's ``coherent_disc`` must
+       be within 4 LSB of the angle of the sum of the interval's wiped PLL prompts (from the records,
+       whose taps are checked against the samples sent) plus the polarity, and every other record
+       must have ``coherent_disc`` 0 and the previous carrier rate
    * - ``top_move``
      - A tracking channel moved to antenna 1 in the middle of an interval keeps its phase bit for bit,
        with taps that mix both antennas across the move (survey), and a move refused in lite
