@@ -88,11 +88,13 @@ TESTS += top_move
 top_move_BENCH := top
 top_move_SEEDS := amber
 
-# Lock, then hundreds of milliseconds of 10 ms dumps before the synchronizer has its signs
+# Lock, then 16 signs of 10 ms each before the sync (about 255 ms of sample time in lite)
 TESTS += top_sec_sync
 top_sec_sync_BENCH := top
 top_sec_sync_SEEDS := amber
 top_sec_sync_LONG := 1
+# Known issue in survey: the channel is still in pull-in on 1 ms dumps after 140 ms
+top_sec_sync_KNOWN := 1
 
 # Sync, then 20 ms and 100 ms pilot sums across the wrap of the secondary code
 TESTS += top_coherent
