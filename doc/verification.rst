@@ -542,6 +542,20 @@ to wait the lock-count delay of the loop specification before a loss of lock, an
 not run to its end. ``top_sec_sync``, ``top_sustained`` and ``top_stream_rates`` under Verilator were
 not run on this release. ``loop_jitter_coherent`` passed in both builds on ``amber``.
 
+``top_sec_sync`` and ``top_coherent`` pass in lite under the team simulator. The table gives their
+sample time and wall time on the shared machine. In survey the channel of ``top_sec_sync`` was still
+in pull-in on 1 ms dumps after 140 ms, so that run was stopped and the test is registered as a known
+issue. ``top_coherent`` was not run in survey.
+
+=================================  ===========  ============  ==========
+Run                                Sample time  Core cycles   Wall time
+=================================  ===========  ============  ==========
+``top_sec_sync`` lite ``amber``    255 ms       83.5 million  24 minutes
+``top_sec_sync`` lite ``birch``    249 ms       81.5 million  24 minutes
+``top_coherent`` lite ``amber``    370 ms       121 million   42 minutes
+``top_sec_sync`` survey ``amber``  140 ms       45.8 million  28 minutes
+=================================  ===========  ============  ==========
+
 The mutants of the acquisition engine, the synchronizer, the manager's M15 and the new rows M37 to
 M40 were run by hand. M31, M32, M34, M35, M36, M37 and M40 are killed, and M33, M38 and M39 survive
 as listed in ``dv/mutants/open.tsv``.
