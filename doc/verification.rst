@@ -544,8 +544,9 @@ not run on this release. ``loop_jitter_coherent`` passed in both builds on ``amb
 
 ``top_sec_sync`` and ``top_coherent`` pass in lite under the team simulator. The table gives their
 sample time and wall time on the shared machine. In survey the channel of ``top_sec_sync`` was still
-in pull-in on 1 ms dumps after 140 ms, and again after 60 ms with the reworked pull-in FLL, so both
-runs were stopped and the test is registered as a known issue. ``top_coherent`` was not run in
+in pull-in on 1 ms dumps after 140 ms. With the reworked pull-in FLL it locked at 94 ms, and that
+run was stopped at 120 ms before the sync. The test stays registered as a known issue until a survey
+run passes. ``top_coherent`` was not run in
 survey, and its lite run under Verilator was stopped after 30 minutes without a result.
 
 =================================  ===========  ============  ==========

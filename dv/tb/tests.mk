@@ -93,7 +93,7 @@ TESTS += top_sec_sync
 top_sec_sync_BENCH := top
 top_sec_sync_SEEDS := amber
 top_sec_sync_LONG := 1
-# Known issue in survey: the channel is still in pull-in on 1 ms dumps after 140 ms
+# Known issue in survey: no lock in 140 ms before the reworked pull-in FLL, and lock at 94 ms after it (run not finished)
 top_sec_sync_KNOWN := 1
 
 # Sync, then 20 ms and 100 ms pilot sums across the wrap of the secondary code
