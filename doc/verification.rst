@@ -547,7 +547,8 @@ sample time and wall time on the shared machine. In survey the channel of ``top_
 in pull-in on 1 ms dumps after 140 ms. With the reworked pull-in FLL it locked at 94 ms, and that
 run was stopped at 120 ms before the sync. The test stays registered as a known issue until a survey
 run passes. ``top_coherent`` was not run in
-survey, and its lite run under Verilator was stopped after 30 minutes without a result.
+survey. The lite runs under Verilator were stopped without a result, ``top_coherent`` after 30
+minutes and ``top_sec_sync`` after 49 minutes, because that simulator prints only at the end.
 
 =================================  ===========  ============  ==========
 Run                                Sample time  Core cycles   Wall time
