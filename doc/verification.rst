@@ -548,7 +548,7 @@ in pull-in on 1 ms dumps after 140 ms. With the reworked pull-in FLL it locked a
 run was stopped at 120 ms before the sync. The test stays registered as a known issue until a survey
 run passes. ``top_coherent`` was not run in
 survey. The lite runs under Verilator were stopped without a result, ``top_coherent`` after 30
-minutes and ``top_sec_sync`` after 49 minutes, because that simulator prints only at the end.
+minutes and ``top_sec_sync`` after 49 minutes. Their logs were empty, because the output was still buffered.
 
 =================================  ===========  ============  ==========
 Run                                Sample time  Core cycles   Wall time
