@@ -269,9 +269,19 @@ Tests
      - Four locked channels lose lock together with reacquisition set, and each one is searched and
        then restarted or released, with none left pending
    * - ``top_sec_sync`` (long)
-     - A channel started on a wrong secondary index synchronizes, then every record's secondary index,
-       polarity and soft-symbol sign match the generator and the code phase is right over the whole
-       secondary period
+     - A channel started on a wrong secondary index with its carrier half a cycle off synchronizes on
+       16 signs (``LOOP_SYNC_CTRL`` with N, threshold 16 and margin 1). The result's offset and
+       polarity match the generator, then every record's secondary index and chip, polarity and
+       soft-symbol sign match it, and every measurement's transmit time is within a quarter chip of
+       the generator's over the whole secondary period, while the same record one secondary chip
+       either way is not
+   * - ``top_coherent`` (long)
+     - Two channels on one satellite synchronize, then one is set to 20 ms at 4 Hz and the other to
+       20 ms and then 100 ms at 0.5 Hz by LOOP commits, timed so that one interval of each spans the
+       wrap of the secondary code from chip 1799 to 0. Every closing record's ``coherent_disc`` must
+       be within 4 LSB of the angle of the sum of the interval's wiped PLL prompts (from the records,
+       whose taps are checked against the samples sent) plus the polarity, and every other record
+       must have ``coherent_disc`` 0 and the previous carrier rate
    * - ``top_move``
      - A tracking channel moved to antenna 1 in the middle of an interval keeps its phase bit for bit,
        with taps that mix both antennas across the move (survey), and a move refused in lite
@@ -631,6 +641,23 @@ PLL lock after 90 ms at 45 dB-Hz, and ``top_lock`` fails in the same way. ``top_
 to wait the lock-count delay of the loop specification before a loss of lock, and that version has
 not run to its end. ``top_sec_sync``, ``top_sustained`` and ``top_stream_rates`` under Verilator were
 not run on this release. ``loop_jitter_coherent`` passed in both builds on ``amber``.
+
+``top_sec_sync`` and ``top_coherent`` pass in lite under the team simulator. The table gives their
+sample time and wall time on the shared machine. In survey the channel of ``top_sec_sync`` was still
+in pull-in on 1 ms dumps after 140 ms. With the reworked pull-in FLL it locked at 94 ms, and that
+run was stopped at 120 ms before the sync. The test stays registered as a known issue until a survey
+run passes. ``top_coherent`` was not run in
+survey. The lite runs under Verilator were stopped without a result, ``top_coherent`` after 30
+minutes and ``top_sec_sync`` after 49 minutes. Their logs were empty, because the output was still buffered.
+
+=================================  ===========  ============  ==========
+Run                                Sample time  Core cycles   Wall time
+=================================  ===========  ============  ==========
+``top_sec_sync`` lite ``amber``    255 ms       83.5 million  24 minutes
+``top_sec_sync`` lite ``birch``    249 ms       81.5 million  24 minutes
+``top_coherent`` lite ``amber``    370 ms       121 million   42 minutes
+``top_sec_sync`` survey ``amber``  140 ms       45.8 million  28 minutes
+=================================  ===========  ============  ==========
 
 The mutants of the acquisition engine, the synchronizer, the manager's M15 and the new rows M37 to
 M40 were run by hand. M31, M32, M34, M35, M36, M37 and M40 are killed, and M33, M38 and M39 survive

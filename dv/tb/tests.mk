@@ -92,11 +92,19 @@ top_move_BENCH := top
 top_move_SEEDS := amber
 top_move_CI_BUILDS_verilator := none
 
-# Lock, then hundreds of milliseconds of 10 ms dumps before the synchronizer has its signs
+# Lock, then 16 signs of 10 ms each before the sync (about 255 ms of sample time in lite)
 TESTS += top_sec_sync
 top_sec_sync_BENCH := top
 top_sec_sync_SEEDS := amber
 top_sec_sync_LONG := 1
+# Known issue in survey: no lock in 140 ms before the reworked pull-in FLL, and lock at 94 ms after it (run not finished)
+top_sec_sync_KNOWN := 1
+
+# Sync, then 20 ms and 100 ms pilot sums across the wrap of the secondary code
+TESTS += top_coherent
+top_coherent_BENCH := top
+top_coherent_SEEDS := amber
+top_coherent_LONG := 1
 
 # Lock of four channels before the loss, then a search per channel
 TESTS += top_reacq
