@@ -204,8 +204,8 @@ as a host START, with the settings below, and the channel starts in pull-in with
 START field            value
 =====================  ==========================================================================
 ref_sample             n0 of the result
-ref_chip, code frac    q x 2^30 - round(n0_frac x CODE_RATE_NOMINAL / 256) in 2^-32 chip, plus
-                       10,230 x 2^32 when negative
+ref_chip, code frac    q x 2^30 + 2^29 - round(n0_frac x CODE_RATE_NOMINAL / 256) in 2^-32
+                       chip, plus 10,230 x 2^32 when negative
 ref_sec_idx            0, the secondary synchronizer finds the secondary phase later
 carr_rate              round(d x 2^32 x 62.5 / fs) for the Doppler d of peak 1, within one step
 antenna, codes         antenna of the result, pilot, data and secondary codes of its job
@@ -213,7 +213,10 @@ spacings, loop         ``handoff_cfg``, with ``reacquire`` forced on for a reacq
 =====================  ==========================================================================
 
 The code phase q of peak 1 counts quarter chips at n0 + n0_frac / 256 samples, so the fraction is
-taken back to the whole sample n0 with the nominal code rate. Its code-Doppler error is below 10^-5
+taken back to the whole sample n0 with the nominal code rate. Cell q matches every phase from q up
+to q + 1 quarter chips, because the acquisition replica starts in the middle of the quarter chip.
+The handoff therefore adds half a cell (2^29, 1/8 chip), which removes the mean bias of the cell
+index and leaves an error within ±1/8 chip of the cell. Its code-Doppler error is below 10^-5
 chip. The carrier rate is computed as ``(abs(d) * K + 2^15) >> 16`` with the sign of d, where K =
 round(2^48 x 62.5 / fs) is 429,916,570 in survey and 1,074,791,425 in lite, so no divider is
 needed. The start is refused, with an event ``NO_CHANNEL``, when no channel is free, when the named

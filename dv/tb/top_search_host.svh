@@ -203,7 +203,7 @@ function automatic handoff_start_t handoff_from_result(search_event_t result);
   handoff_start_t start;
   longint doppler_scale = ((longint'(1) << 48) * 125 + longint'(SAMPLE_RATE_HZ)) / (2 * longint'(SAMPLE_RATE_HZ));
   longint back = (longint'(result.n0_frac) * longint'(CODE_RATE_NOMINAL) + 128) >>> 8;
-  longint phase = longint'(result.code_phase[0]) * (longint'(1) << 30) - back;
+  longint phase = longint'(result.code_phase[0]) * (longint'(1) << 30) + (longint'(1) << 29) - back;
   longint magnitude = (result.doppler[0] < 0) ? -longint'(result.doppler[0]) : longint'(result.doppler[0]);
   longint rate = (magnitude * doppler_scale + (longint'(1) << 15)) >>> 16;
   if (phase < 0) phase += longint'(PRIMARY_LEN) << 32;

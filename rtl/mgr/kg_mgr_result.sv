@@ -136,7 +136,8 @@ module kg_mgr_result
     logic signed [PHASE_W-1:0] at_n0;
     logic [39:0] behind;
     behind = (frac_product + 40'd128) >> 8;
-    at_n0  = $signed({1'b0, code_phase, 30'd0}) - $signed({7'd0, behind});
+    // Take the middle of the cell, because cell q holds every phase from q up to q + 1 quarter chips
+    at_n0  = $signed({1'b0, code_phase, 1'b1, 29'd0}) - $signed({7'd0, behind});
     if (at_n0 < 0) phase <= (PHASE_W - 1)'(at_n0 + PHASE_W'(CODE_SPAN));
     else phase <= (PHASE_W - 1)'(at_n0);
     rate_magnitude <= 48'(rate_low_product) + {rate_high_product, 16'd0};

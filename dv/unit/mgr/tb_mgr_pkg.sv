@@ -91,12 +91,12 @@ package tb_mgr_pkg;
     return d;
   endfunction
 
-  // Code phase in chips at sample s of a search peak q (quarter chips) seen at n0 + frac / 256
+  // Code phase in chips at sample s of the middle of search cell q (quarter chips) seen at n0 + frac / 256
   function automatic real result_phase_real(longint q, longint n0, longint n0_frac, longint s, longint carr_rate);
     real rate;
     real phase;
     rate  = (TWO_32 / real'(SAMPLES_PER_CHIP) + real'(carr_rate) / 1540.0) / TWO_32;
-    phase = real'(q) / 4.0 + (real'(s - n0) - real'(n0_frac) / 256.0) * rate;
+    phase = (real'(q) + 0.5) / 4.0 + (real'(s - n0) - real'(n0_frac) / 256.0) * rate;
     while (phase < 0.0) phase = phase + PRIMARY_LEN;
     while (phase >= PRIMARY_LEN) phase = phase - PRIMARY_LEN;
     return phase;
