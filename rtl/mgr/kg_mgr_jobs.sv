@@ -111,14 +111,21 @@ module kg_mgr_jobs
     end
   end
 
-  // The engine searches a fresh window only when its capturing bank has held the job's antenna for
-  // the job's snapshots since the last take. Otherwise it may reuse an older frozen window, whose code
-  // phase the manager cannot predict, so this is reported with every reacquisition pick.
+  // The engine freezes a window that ends when it takes a job, or when the capture of a new-snapshot
+  // job completes if it is short, and the next capture starts there. The start kept here is never
+  // earlier than the engine's, so a narrow search is asked for only on a window the prediction fits.
   sample_n_t capture_start;
   logic [ANTENNA_W-1:0] capture_antenna;
   sample_n_t capture_need;
   sample_n_t capture_full;
   logic [1:0] capture_settle;
+  logic take;
+  logic [1:0] take_stage;
+  sample_n_t take_base;
+  sample_n_t take_span;
+  sample_n_t take_end;
+
+  assign take = acq_jobs.valid && acq_jobs.ready;
 
   always_ff @(posedge clk) begin
     case (noncoh_count)
@@ -129,19 +136,40 @@ module kg_mgr_jobs
     endcase
   end
 
+  // Find the latest freeze of a taken job
+  always_ff @(posedge clk) begin
+    if (take) begin
+      take_base <= (out_job.antenna == capture_antenna) ? capture_start : sample_n;
+      case (out_job.noncoh_count)
+        3'd0, 3'd1: take_span <= SAMPLE_N_W'(SNAPSHOT_SPAN);
+        3'd2: take_span <= SAMPLE_N_W'(2 * SNAPSHOT_SPAN);
+        3'd3: take_span <= SAMPLE_N_W'(3 * SNAPSHOT_SPAN);
+        default: take_span <= SAMPLE_N_W'(4 * SNAPSHOT_SPAN);
+      endcase
+    end
+    take_end <= take_base + take_span;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       capture_start   <= '0;
       capture_antenna <= '0;
       capture_settle  <= 2'd3;
       capture_fresh   <= 1'b0;
+      take_stage      <= '0;
     end else begin
-      if (acq_jobs.valid && acq_jobs.ready) begin
+      take_stage <= {take_stage[0], take};
+      if (take) begin
         capture_start  <= sample_n;
         capture_settle <= 2'd3;
         capture_fresh  <= 1'b0;
+      end else if (take_stage[1]) begin
+        if (take_end > capture_start) capture_start <= take_end;
+        capture_settle <= 2'd3;
+        capture_fresh  <= 1'b0;
       end else if (hint.valid && hint.antenna != capture_antenna) begin
-        capture_start   <= sample_n;
+        // Keep a freeze that is still to come, because the new antenna is captured only after it
+        if (sample_n > capture_start) capture_start <= sample_n;
         capture_antenna <= hint.antenna;
         capture_settle  <= 2'd3;
         capture_fresh   <= 1'b0;
