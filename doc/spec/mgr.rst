@@ -241,17 +241,30 @@ few hundredths of a chip of code Doppler over its snapshots, because a snapshot 
 code period. The job then searches three code blocks centred on the block of the predicted phase
 (modulo the build's block count).
 
-The engine freezes a fresh window only when its capturing bank already holds the job's snapshots
-of the job's antenna, and otherwise searches an older frozen window, whose phase the manager does
-not know. The manager therefore keeps the sample of the engine's last job and of the last change of
-the hinted antenna, and it asks for the narrow search only when the later of the two is at least
-N x 409,200 samples (survey) or N x 163,680 samples (lite) plus 4,096 samples old, N being the
-snapshot count of ``reacq_cfg``, and when the hinted antenna is the channel's. Every other
-reacquisition, and one whose epoch is more than 2^24 samples old, searches every code block. Its
-centre Doppler is round(carr_rate x (fs / 62.5) / 2^32) fine bins. It takes coarse
-bins, noncoherent count, power shift and thresholds from ``reacq_cfg``, asks for a new snapshot and
-a handoff, and carries ``reacq`` = 1, the channel and the channel's generation. Its tag is the
+A reacquisition job asks for a new snapshot. The engine freezes a window that ends when it takes
+the job if its capturing bank already holds the job's snapshots of the job's antenna, and otherwise
+it waits and freezes the window when that capture completes. The prediction is made for the take,
+so the manager asks for the narrow search only when it knows the capture to be complete. It keeps a
+capture start, which is the sample of the engine's last take, moved on to the end of that job's own
+capture when the job found its capture short, and to the sample of a later change of the hinted
+antenna. The estimate is never earlier than the engine's own start. The search is narrow when the
+capture start is at least N x 409,200 samples (survey) or N x 163,680 samples (lite) plus 4,096
+samples old, N being the snapshot count of ``reacq_cfg``, and when the hinted antenna is the
+channel's. Every other reacquisition, and one whose epoch is more than 2^24 samples old, searches
+every code block. Its centre Doppler is round(carr_rate x (fs / 62.5) / 2^32) fine bins. It takes
+coarse bins, noncoherent count, power shift and thresholds from ``reacq_cfg``, asks for a new
+snapshot and a handoff, and carries ``reacq`` = 1, the channel and the channel's generation. Its tag is the
 channel number.
+
+A reacquisition never searches the frozen bank. Its window ended at the engine's previous take,
+which may come before the loss, so it can show a satellite that is no longer received, and the
+manager does not know its n0. Because every reacquisition needs N snapshots captured after the
+previous freeze, searches that follow each other are at least N x 10 ms apart, and only the first
+after an idle engine finds its capture complete. Each later one waits for its capture in the engine
+and then searches every code block. A full search takes 40 x B x N passes of 40,920 cycles (5.0 ms
+for B = N = 1 coarse bins and snapshots) and a narrow one 3 x B x N passes (0.38 ms). So when k
+channels are lost at once, their searches end about max(N x 10 ms, 5 x B x N ms) apart, and each
+result after the first comes 4.6 x B x N ms later than a narrow search would give it.
 
 When the result comes back with the generation still current and the channel still searching, a
 pass restarts the channel through the handoff above, and a fail releases it with an event
