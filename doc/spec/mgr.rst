@@ -343,6 +343,8 @@ test                    what it checks
                         searches only with a fresh window, events queued or counted as dropped
 ``mgr_reacq_stop``      stop and release while the request waits and while the search runs,
                         stale results dropped
+``mgr_reacq_capture``   a reacquisition after a host job that waited for two snapshots searches
+                        every block until the capture after that job's freeze is complete
 ``mgr_reset``           reset with commands, jobs and a reacquisition in flight, ports low in
                         reset and in the first cycle after it, a command and a push held over
                         that cycle

@@ -54,9 +54,10 @@ module tb_mgr;
 
   always #5 clk = ~clk;
 
-  // Watchdog
+  // Watchdog, longer for the test that waits for two snapshots of capture
   initial begin
     repeat (3_000_000) @(posedge clk);
+    if (test_name() == "mgr_reacq_capture") repeat (7_000_000) @(posedge clk);
     $fatal(1, "tb_mgr: watchdog expired at cycle %0d", cycle_count);
   end
 
@@ -838,6 +839,49 @@ module tb_mgr;
     check(status.active[3:0] == 4'b0000, "stopped channels stay stopped");
   endtask
 
+  // Test: a reacquisition after a host job that waited for its capture is not narrow too early
+  task automatic test_reacq_capture();
+    localparam longint SPAN = longint'(ACQ_SNAPSHOT_SAMPLES) * DECIMATION;
+    gen_t generation;
+    acq_job_t job;
+    sample_n_t first_take;
+    bit full;
+    $display("%s: two host jobs back to back, the second waiting for two snapshots", name);
+    reacq_cfg <= '{coarse_bins: 4'd1, noncoh_count: 3'd1, power_shift: 5'd2, t1: 16'h0300, t2: 16'h0180};
+    engine_ready <= 1'b0;
+    host_start(0, 1'b1, generation, 0);
+    job = random_job();
+    job.antenna = '0;
+    job.new_snapshot = 1'b1;
+    job.noncoh_count = 3'd1;
+    push_job(job);
+    job.noncoh_count = 3'd2;
+    push_job(job);
+    wait_cycles(20);
+    engine_ready <= 1'b1;
+    while (jobs_seen.size() < 2) @(posedge clk);
+    engine_ready <= 1'b0;
+    first_take = jobs_taken[0];
+
+    // Free the engine once the second job has frozen its window and searched it
+    $display("%s: loss of lock, engine free two snapshots after the first take", name);
+    true_epoch[0] = sample_now - 100;
+    true_rate[0]  = 32'sd2000;
+    send_loss(0, generation, true_epoch[0], true_rate[0]);
+    while (longint'(sample_now - first_take) < 2 * SPAN + 1000) @(posedge clk);
+    engine_ready <= 1'b1;
+    while (jobs_seen.size() < 3) @(posedge clk);
+    engine_ready <= 1'b0;
+    full = (jobs_seen[2].first_block == 0) && (int'(jobs_seen[2].last_block) == ACQ_BLOCKS - 1);
+    check(jobs_seen[2].reacq && jobs_seen[2].channel == 0, "reacquisition job for channel 0");
+    check(full, $sformatf(
+          "search of blocks %0d to %0d on a capture %0d samples old, expected every block",
+          jobs_seen[2].first_block,
+          jobs_seen[2].last_block,
+          longint'(jobs_taken[2] - first_take) - 2 * SPAN
+          ));
+  endtask
+
   // Test: host commands, including a rate write
   task automatic test_commands();
     gen_t generation;
@@ -971,6 +1015,7 @@ module tb_mgr;
       "mgr_handoff_burst": test_handoff_burst();
       "mgr_reacq_all": test_reacq_all();
       "mgr_reacq_stop": test_reacq_stop();
+      "mgr_reacq_capture": test_reacq_capture();
       "mgr_commands": test_commands();
       "mgr_reset": test_reset();
       default: check(1'b0, $sformatf("unknown test '%s'", name));

@@ -32,6 +32,10 @@ TESTS += mgr_reacq_stop
 mgr_reacq_stop_BENCH := mgr
 mgr_reacq_stop_SEEDS := amber
 
+TESTS += mgr_reacq_capture
+mgr_reacq_capture_BENCH := mgr
+mgr_reacq_capture_SEEDS := amber
+
 TESTS += mgr_reset
 mgr_reset_BENCH := mgr
 mgr_reset_SEEDS := amber
