@@ -266,6 +266,10 @@ Tests
    * - ``top_reacq`` (long)
      - Four locked channels lose lock together with reacquisition set, and each one is searched and
        then restarted or released, with none left pending
+   * - ``top_reacq_stop`` (long)
+     - Two locked channels lose lock while a host search holds the engine. A STOP clears the waiting
+       request and that channel is never searched, a RELEASE during the other channel's search
+       leaves its result stale, and neither channel restarts or gets a ``RELEASED`` event
    * - ``top_sec_sync`` (long)
      - A channel started on a wrong secondary index synchronizes, then every record's secondary index,
        polarity and soft-symbol sign match the generator and the code phase is right over the whole
@@ -309,7 +313,7 @@ Invariants and corner cases
    * - Loss of lock on every channel at once with reacquisition set
      - ``mgr_reacq_all``, ``top_reacq``
    * - A stop or release while a reacquisition waits or its search runs
-     - ``mgr_reacq_stop``
+     - ``mgr_reacq_stop``, ``top_reacq_stop``
    * - A sync result for a channel restarted while its request is out
      - ``loop_sync_gen``
    * - A 1PPS steer write in the cycle of a pulse end

@@ -141,6 +141,8 @@ Test                  What it checks
 ``top_search_absent`` an absent code fails and starts nothing, a present code on the same snapshot passes
 ``top_job_queue``     a push into a full queue refused with count, status and interrupt, results in order
 ``top_reacq``         (long) loss of lock on four channels at once, each searched and restarted or released
+``top_reacq_stop``    (long) a host STOP while a reacquisition request waits behind a host search and a RELEASE
+                      while the search runs, with the stale result reported and no restart
 ``top_sec_sync``      (long) synchronization from a wrong secondary index, then labels, polarity, symbols and
                       the code phase over the whole secondary period against the generator
 ``top_move``          a move to antenna 1 in mid-interval with the phase and taps bit for bit (survey), a
@@ -157,7 +159,8 @@ Running the tests
 ``dv/tb/tests.mk`` registers the tests. ``make test`` runs every test that is not long in both builds under both
 simulators, and ``make test-long`` runs the long ones and the first five on a third seed. Every run of either
 simulator starts the design from a random initial state. A test takes ``+seed_name=WORD``, and
-``top_lock``, ``top_search_lock``, ``top_sec_sync`` and ``top_reacq`` also take ``+max_ms=N``.
+``top_lock``, ``top_search_lock``, ``top_sec_sync``, ``top_reacq`` and ``top_reacq_stop`` also take
+``+max_ms=N``.
 
 Simulation rate
 ---------------

@@ -33,6 +33,7 @@ module tb_top;
   `include "top_move.svh"
   `include "top_sec_sync.svh"
   `include "top_reacq.svh"
+  `include "top_reacq_stop.svh"
   `include "top_timing_modes.svh"
   `include "top_blank_boundary.svh"
   `include "top_stream_rates.svh"
@@ -57,6 +58,7 @@ module tb_top;
       "top_move",
       "top_sec_sync",
       "top_reacq",
+      "top_reacq_stop",
       "top_mark_stamp",
       "top_pps_modes",
       "top_blank_boundary",

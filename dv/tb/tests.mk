@@ -102,6 +102,12 @@ top_reacq_LONG := 1
 # Known issue: no loss-of-lock event follows a LOOP commit that raises the C/N0 floor of a locked channel
 top_reacq_KNOWN := 1
 
+# Host stop of a channel whose request waits and release of a channel whose search runs
+TESTS += top_reacq_stop
+top_reacq_stop_BENCH := top
+top_reacq_stop_SEEDS := amber
+top_reacq_stop_LONG := 1
+
 TESTS += top_mark_stamp
 top_mark_stamp_BENCH := top
 top_mark_stamp_SEEDS := amber
