@@ -8,6 +8,7 @@ if (1) begin : top_reacq
   localparam int DUMP_MS = 10;
   localparam int LOSS_MS = (LOCK_COUNT + 2) * DUMP_MS;
   localparam int SEARCH_MS = 200;
+  localparam int RELOCK_MS = 300;
 
   int satellites[CHANNELS];
   bit locked[CHANNELS];
@@ -18,6 +19,7 @@ if (1) begin : top_reacq
   bit released[CHANNELS];
   int dumps_after_commit[CHANNELS];
   bit lost_in_record[CHANNELS];
+  bit relocked[CHANNELS];
 
   function automatic int count_locked();
     int count = 0;
@@ -44,6 +46,25 @@ if (1) begin : top_reacq
         $display("[%0d] channel %0d lost on dump %0d after the commit, code lock %0d", env.cycle, c,
                  dumps_after_commit[c], record.flags[FLAG_CODE_LOCK]);
         env.check(!record.flags[FLAG_CODE_LOCK], $sformatf("channel %0d lost with its code lock clear", c));
+      end
+    end
+  endfunction
+
+  // Check the records that came in before a channel moves to a new generation
+  function automatic void settle_records();
+    watch_records();
+    env.drain(1'b0);
+  endfunction
+
+  // Look for a lock of each restarted channel on its new generation
+  function automatic void watch_relock();
+    foreach (env.track_entries[i]) begin
+      automatic track_record_t record = track_record_t'(env.track_entries[i].entry);
+      automatic int c = int'(record.channel);
+      if (c >= CHANNELS || record.flags[FLAG_DISCARDED] || !restarted[c] || relocked[c]) continue;
+      if (int'(record.gen) == env.expected_gen[c] && record.track_state == TRACK_LOCKED) begin
+        relocked[c] = 1'b1;
+        $display("[%0d] channel %0d locked again on generation %0d", env.cycle, c, record.gen);
       end
     end
   endfunction
@@ -75,6 +96,7 @@ if (1) begin : top_reacq
         EVENT_STARTED: begin
           env.check(searched[event_seen.channel] && results[event_seen.channel].pass, $sformatf(
                     "channel %0d restarted after a passing search", event_seen.channel));
+          settle_records();
           env.read_sample(n);
           model_handoff(event_seen.channel, satellites[event_seen.channel], event_seen.gen,
                         results[event_seen.channel], n + 64);
@@ -83,6 +105,7 @@ if (1) begin : top_reacq
         EVENT_RELEASED: begin
           env.check(searched[event_seen.channel] && !results[event_seen.channel].pass, $sformatf(
                     "channel %0d released after a failed search", event_seen.channel));
+          settle_records();
           released[event_seen.channel] = 1'b1;
           env.expected_gen[event_seen.channel] = event_seen.gen;
         end
@@ -99,7 +122,8 @@ if (1) begin : top_reacq
     automatic int done;
 
     if ($value$plusargs("max_ms=%d", max_ms)) $display("top_reacq: run at most %0d ms", max_ms);
-    env.setup("top_reacq", 2_000_000 + longint'(max_ms + LOSS_MS + SEARCH_MS) * SAMPLE_RATE_HZ / 1000 * CYCLES_PER_SAMPLE);
+    env.setup("top_reacq", 2_000_000 + longint'(max_ms + LOSS_MS + SEARCH_MS + RELOCK_MS) * SAMPLE_RATE_HZ / 1000 *
+              CYCLES_PER_SAMPLE);
     foreach (satellites[c]) satellites[c] = env.add_satellite(45.0);
     env.quiet = 1'b1;
     env.power_up();
@@ -146,8 +170,8 @@ if (1) begin : top_reacq
     for (int ms = 0; ms < LOSS_MS && done < CHANNELS; ms++) begin
       env.samples(SAMPLE_RATE_HZ / 1000);
       watch_records();
-      take_events();
       env.drain(1'b0);
+      take_events();
       done = 0;
       foreach (satellites[c]) done += lost[c] && lost_in_record[c];
     end
@@ -161,8 +185,9 @@ if (1) begin : top_reacq
     done = 0;
     for (int ms = 0; ms < SEARCH_MS && done < CHANNELS; ms++) begin
       env.samples(SAMPLE_RATE_HZ / 1000);
-      take_events();
+      watch_relock();
       env.drain(1'b0);
+      take_events();
       done = 0;
       foreach (satellites[c]) done += restarted[c] || released[c];
       if (ms % 20 == 19) $display("[%0d] %0d ms after the losses: %0d of %0d channels restarted or released",
@@ -172,6 +197,22 @@ if (1) begin : top_reacq
       env.check(lost[c] && searched[c] && (restarted[c] != released[c]), $sformatf(
                 "channel %0d: lost %0d searched %0d restarted %0d released %0d", c, lost[c], searched[c], restarted[c],
                 released[c]));
+    end
+
+    // Lock again on the new generation
+    for (int ms = 0; ms < RELOCK_MS; ms++) begin
+      done = 0;
+      foreach (satellites[c]) done += !restarted[c] || relocked[c];
+      if (done == CHANNELS) break;
+      env.samples(SAMPLE_RATE_HZ / 1000);
+      watch_relock();
+      env.drain(1'b0);
+      take_events();
+      if (ms % 20 == 19) $display("[%0d] %0d ms after the searches: %0d of %0d channels locked again or released",
+                                  env.cycle, ms + 1, done, CHANNELS);
+    end
+    foreach (satellites[c]) begin
+      if (restarted[c]) env.check(relocked[c], $sformatf("channel %0d locked again within %0d ms", c, RELOCK_MS));
     end
     env.read("MGR_REACQ_LO", value);
     env.check(value == 0, $sformatf("no channel left waiting, MGR_REACQ_LO %h", value));
