@@ -350,11 +350,12 @@ test                    what it checks
                         that cycle
 ======================  ======================================================================
 
-The manager alone was synthesized for the survey build at the slow corner, and it meets the
-3,055 ps clock with 86 ps of slack. The structural check finds no latch, loop, undriven or multiply
-driven net and no read past the end of an array in the manager or the register file, in either
-build. The unit tests do not cover a real acquisition engine. The engine model of ``mgr_reacq_all``
-takes each job at once and searches a window that starts when it takes the job, so the narrow
-search is checked only for that case, and the rule that chooses between a narrow and a full search
-is checked against the spacing of the jobs. Back-to-back reacquisitions therefore search the whole
-code range in practice, which takes about 40 passes per coarse bin and snapshot.
+The manager alone was synthesized for the survey build at the slow corner, and it met the
+3,055 ps clock with 86 ps of slack. That run came before the half-cell handoff and the capture
+start of a waiting job, and neither change has been synthesized since. The structural check finds
+no latch, loop, undriven or multiply driven net and no read past the end of an array in the manager
+or the register file, in either build. The unit tests do not cover a real acquisition engine. The
+engine model of ``mgr_reacq_all`` takes each job at once and searches a window that starts when it
+takes the job, so the narrow search is checked only for that case, and the rule that chooses
+between a narrow and a full search is checked against the spacing of the jobs. The top-level tests
+``top_reacq`` and ``top_reacq_stop`` run the manager with the real engine.
