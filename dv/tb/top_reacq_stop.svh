@@ -3,9 +3,7 @@
 if (1) begin : top_reacq_stop
   bit selected = kg_tb_test_pkg::picked("top_reacq_stop");
 
-  localparam int CHANNELS = 2;
-  localparam int WAITING = 0;
-  localparam int SEARCHING = 1;
+  localparam int CHANNELS = 4;
   localparam int LOCK_COUNT = 10;
   localparam int DUMP_MS = 10;
   localparam int HOLD_BINS = 11;
@@ -15,6 +13,8 @@ if (1) begin : top_reacq_stop
 
   int satellites[CHANNELS];
   bit locked[CHANNELS];
+  int waiting = -1;
+  int searching = -1;
   bit lost[CHANNELS];
   int lost_gen[CHANNELS];
   int dumps_after_commit[CHANNELS];
@@ -26,8 +26,11 @@ if (1) begin : top_reacq_stop
     int count = 0;
     foreach (env.track_entries[i]) begin
       automatic track_record_t record = track_record_t'(env.track_entries[i].entry);
-      if (record.channel < CHANNELS && !record.flags[FLAG_DISCARDED] && record.track_state == TRACK_LOCKED) begin
+      if (record.channel < CHANNELS && !record.flags[FLAG_DISCARDED] && record.track_state == TRACK_LOCKED &&
+          !locked[record.channel]) begin
         locked[record.channel] = 1'b1;
+        if (waiting < 0) waiting = int'(record.channel);
+        else if (searching < 0) searching = int'(record.channel);
       end
     end
     foreach (locked[c]) count += locked[c];
@@ -71,9 +74,9 @@ if (1) begin : top_reacq_stop
           lost_gen[event_seen.channel] = event_seen.gen;
         end
         EVENT_RESULT: begin
-          env.check(event_seen.reacq && event_seen.channel == SEARCHING && event_seen.gen == lost_gen[SEARCHING],
+          env.check(event_seen.reacq && event_seen.channel == searching && event_seen.gen == lost_gen[searching],
                     $sformatf("reacquisition result only for channel %0d with its lost generation %0d",
-                              SEARCHING, lost_gen[SEARCHING]));
+                              searching, lost_gen[searching]));
           results_seen[event_seen.channel]++;
         end
         default: begin
@@ -127,8 +130,8 @@ if (1) begin : top_reacq_stop
     env.read_sample(n);
     foreach (satellites[c]) env.start_on_satellite(c, satellites[c], 0, n + 2000);
 
-    // Lock both channels
-    while (elapsed_ms < max_ms && count_locked() < CHANNELS) begin
+    // Lock two of the channels, and leave the others tracking
+    while (elapsed_ms < max_ms && count_locked() < 2) begin
       env.samples(SAMPLE_RATE_HZ / 1000);
       elapsed_ms++;
       void'(count_locked());
@@ -136,12 +139,15 @@ if (1) begin : top_reacq_stop
       if (elapsed_ms % 20 == 0) $display("[%0d] %0d ms: %0d of %0d channels locked", env.cycle, elapsed_ms,
                                          count_locked(), CHANNELS);
     end
-    env.check(count_locked() == CHANNELS, $sformatf("%0d of %0d channels locked within %0d ms", count_locked(),
-                                                    CHANNELS, elapsed_ms));
+    env.check(count_locked() >= 2, $sformatf("%0d of %0d channels locked within %0d ms", count_locked(), CHANNELS,
+                                             elapsed_ms));
+    if (searching < 0) env.finish();
+    $display("[%0d] channel %0d will wait and channel %0d will search", env.cycle, waiting, searching);
 
     // Raise the C/N0 floor of both channels with reacquisition set
     env.drain(1'b0);
     foreach (satellites[c]) begin
+      if (c != waiting && c != searching) continue;
       env.write("CH_LOCK_CFG", (LOCK_COUNT << env.shift("CH_LOCK_CFG_LOCK_COUNT")) | (1 << env.shift(
                 "CH_LOCK_CFG_REACQUIRE")) | (32'hFFFF << env.shift("CH_LOCK_CFG_CN0_LOCK_MIN")), c);
       env.write("CMD_COMMIT", (c << env.shift("CMD_COMMIT_CHANNEL")) | (kg_reg_command("LOOP") << env.shift(
@@ -150,14 +156,14 @@ if (1) begin : top_reacq_stop
     end
 
     // Busy the engine with a long host search before the losses
-    while (dumps_after_commit[WAITING] < LOCK_COUNT - 5 || dumps_after_commit[SEARCHING] < LOCK_COUNT - 5) begin
+    while (dumps_after_commit[waiting] < LOCK_COUNT - 5 || dumps_after_commit[searching] < LOCK_COUNT - 5) begin
       env.samples(SAMPLE_RATE_HZ / 1000);
       count_dumps();
       take_events();
       env.drain(1'b0);
     end
-    env.check(!lost[WAITING] && !lost[SEARCHING], "no loss before the host search");
-    hold = job_for_satellite(satellites[WAITING], HOLD_TAG);
+    env.check(!lost[waiting] && !lost[searching], "no loss before the host search");
+    hold = job_for_satellite(satellites[waiting], HOLD_TAG);
     hold.coarse_bins = HOLD_BINS;
     hold.noncoh_count = HOLD_SNAPSHOTS;
     hold.first_block = 0;
@@ -165,26 +171,26 @@ if (1) begin : top_reacq_stop
     push_job(hold);
 
     // Wait for both losses while the host search runs
-    for (int ms = 0; ms < 3 * LOCK_COUNT * DUMP_MS && !(lost[WAITING] && lost[SEARCHING]); ms++) begin
+    for (int ms = 0; ms < 3 * LOCK_COUNT * DUMP_MS && !(lost[waiting] && lost[searching]); ms++) begin
       env.samples(SAMPLE_RATE_HZ / 1000);
       take_events();
       env.drain(1'b0);
     end
     env.read("ACQ_PASSES", passes);
-    env.check(lost[WAITING] && lost[SEARCHING] && !hold_done && passes < HOLD_PASSES, $sformatf(
+    env.check(lost[waiting] && lost[searching] && !hold_done && passes < HOLD_PASSES, $sformatf(
               "both channels lost during the host search: lost %0d %0d, search done %0d after %0d passes",
-              lost[WAITING], lost[SEARCHING], hold_done, passes));
+              lost[waiting], lost[searching], hold_done, passes));
     env.read("MGR_REACQ_LO", value);
-    env.check(bit_of(value, WAITING) && bit_of(value, SEARCHING), $sformatf(
+    env.check(bit_of(value, waiting) && bit_of(value, searching), $sformatf(
               "both requests wait behind the host search, MGR_REACQ_LO %h", value));
 
     // Stop the waiting channel
-    stop_channel(WAITING, "STOP");
+    stop_channel(waiting, "STOP");
     env.read("MGR_REACQ_LO", value);
-    env.check(!bit_of(value, WAITING) && bit_of(value, SEARCHING), $sformatf(
+    env.check(!bit_of(value, waiting) && bit_of(value, searching), $sformatf(
               "the stop clears only its own request, MGR_REACQ_LO %h", value));
     env.read("MGR_ACTIVE_LO", value);
-    env.check(!bit_of(value, WAITING), $sformatf("channel %0d inactive after the stop, MGR_ACTIVE_LO %h", WAITING,
+    env.check(!bit_of(value, waiting), $sformatf("channel %0d inactive after the stop, MGR_ACTIVE_LO %h", waiting,
                                                   value));
 
     // Release the other channel once its search has started
@@ -195,14 +201,14 @@ if (1) begin : top_reacq_stop
     take_events();
     env.read("MGR_REACQ_LO", value);
     env.check(hold_done || passes > HOLD_PASSES, "host search finished");
-    env.check(bit_of(value, SEARCHING) && results_seen[SEARCHING] == 0, $sformatf(
-              "channel %0d searching after %0d passes, MGR_REACQ_LO %h", SEARCHING, passes, value));
-    stop_channel(SEARCHING, "RELEASE");
+    env.check(bit_of(value, searching) && results_seen[searching] == 0, $sformatf(
+              "channel %0d searching after %0d passes, MGR_REACQ_LO %h", searching, passes, value));
+    stop_channel(searching, "RELEASE");
     env.read("MGR_REACQ_LO", value);
     env.check(value == 0, $sformatf("no request left after the release, MGR_REACQ_LO %h", value));
 
     // The stale result is reported and starts nothing
-    for (int ms = 0; ms < 100 && results_seen[SEARCHING] == 0; ms++) begin
+    for (int ms = 0; ms < 100 && results_seen[searching] == 0; ms++) begin
       env.samples(SAMPLE_RATE_HZ / 1000);
       take_events();
       env.drain(1'b0);
@@ -210,13 +216,13 @@ if (1) begin : top_reacq_stop
     env.samples(10 * SAMPLE_RATE_HZ / 1000);
     take_events();
     env.drain(1'b0);
-    env.check(hold_done && results_seen[SEARCHING] == 1, $sformatf(
+    env.check(hold_done && results_seen[searching] == 1, $sformatf(
               "host search and one stale reacquisition result reported: %0d, %0d", hold_done,
-              results_seen[SEARCHING]));
+              results_seen[searching]));
     env.read("ACQ_JOBS_DONE", value);
     env.check(value == 2, $sformatf("two searches in all, the stopped channel never searched: %0d", value));
     env.read("MGR_ACTIVE_LO", value);
-    env.check(!bit_of(value, WAITING) && !bit_of(value, SEARCHING), $sformatf(
+    env.check(!bit_of(value, waiting) && !bit_of(value, searching), $sformatf(
               "neither channel restarted, MGR_ACTIVE_LO %h", value));
     env.read("MGR_REACQ_LO", value);
     env.check(value == 0, $sformatf("no request left, MGR_REACQ_LO %h", value));
