@@ -531,9 +531,13 @@ the falling edge, and these tests pass under Verilator.
 The long tests were run one at a time. ``acq_busy_target`` passes in survey, lite and the reduced
 build with the 32-entry wipe table, at 96.6 % array busy (99.5 % in the reduced build).
 ``top_search_lock`` passes in lite and fails in survey, where the channel stays in pull-in without
-PLL lock after 90 ms at 45 dB-Hz, and ``top_lock`` fails in the same way. ``top_reacq`` was changed
-to wait the lock-count delay of the loop specification before a loss of lock, and that version has
-not run to its end. ``top_sec_sync``, ``top_sustained`` and ``top_stream_rates`` under Verilator were
+PLL lock after 90 ms at 45 dB-Hz, and ``top_lock`` fails in the same way. ``top_reacq`` and
+``top_reacq_stop`` pass in lite under the simulator on ``amber``, in 144 M and 70 M cycles. In
+``top_reacq`` every channel lost lock on the tenth dump after the commit, the last three searches
+ended one snapshot (3.27 M cycles) apart, and the restarted channels locked again 33 to 189 ms after
+their restarts. Neither
+test was run in survey or under Verilator, whose top-level build did not finish on the loaded
+machine. ``top_sec_sync``, ``top_sustained`` and ``top_stream_rates`` under Verilator were
 not run on this release. ``loop_jitter_coherent`` passed in both builds on ``amber``.
 
 The mutants of the acquisition engine, the synchronizer, the manager's M15 and the new rows M37 to

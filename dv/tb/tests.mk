@@ -99,8 +99,6 @@ TESTS += top_reacq
 top_reacq_BENCH := top
 top_reacq_SEEDS := amber
 top_reacq_LONG := 1
-# Known issue: no loss-of-lock event follows a LOOP commit that raises the C/N0 floor of a locked channel
-top_reacq_KNOWN := 1
 
 # Host stop of a channel whose request waits and release of a channel whose search runs
 TESTS += top_reacq_stop
