@@ -533,7 +533,8 @@ build with the 32-entry wipe table, at 96.6 % array busy (99.5 % in the reduced 
 ``top_search_lock`` passes in lite and fails in survey, where the channel stays in pull-in without
 PLL lock after 90 ms at 45 dB-Hz, and ``top_lock`` fails in the same way. ``top_reacq`` and
 ``top_reacq_stop`` pass in lite under the simulator on ``amber``, in 144 M and 70 M cycles, on the
-tree before the FLL reference phase went into the loop engine. In
+tree before the FLL reference phase went into the loop engine. ``top_reacq`` passes with it as well,
+in 159 M cycles, with one channel locking again 251 ms after its restart. In
 ``top_reacq`` every channel lost lock on the tenth dump after the commit, the last three searches
 ended one snapshot (3.27 M cycles) apart, and the restarted channels locked again 33 to 189 ms after
 their restarts. Neither
