@@ -268,6 +268,10 @@ Tests
    * - ``top_reacq`` (long)
      - Four locked channels lose lock together with reacquisition set, and each one is searched and
        then restarted or released, with none left pending
+   * - ``top_reacq_stop`` (long)
+     - Two locked channels lose lock while a host search holds the engine. A STOP clears the waiting
+       request and that channel is never searched, a RELEASE during the other channel's search
+       leaves its result stale, and neither channel restarts or gets a ``RELEASED`` event
    * - ``top_sec_sync`` (long)
      - A channel started on a wrong secondary index with its carrier half a cycle off synchronizes on
        16 signs (``LOOP_SYNC_CTRL`` with N, threshold 16 and margin 1). The result's offset and
@@ -321,7 +325,7 @@ Invariants and corner cases
    * - Loss of lock on every channel at once with reacquisition set
      - ``mgr_reacq_all``, ``top_reacq``
    * - A stop or release while a reacquisition waits or its search runs
-     - ``mgr_reacq_stop``
+     - ``mgr_reacq_stop``, ``top_reacq_stop``
    * - A sync result for a channel restarted while its request is out
      - ``loop_sync_gen``
    * - A 1PPS steer write in the cycle of a pulse end
@@ -637,9 +641,15 @@ because its epoch falls 61 samples into partial 4.
 The long tests were run one at a time. ``acq_busy_target`` passes in survey, lite and the reduced
 build with the 32-entry wipe table, at 96.6 % array busy (99.5 % in the reduced build).
 ``top_search_lock`` passes in lite and fails in survey, where the channel stays in pull-in without
-PLL lock after 90 ms at 45 dB-Hz, and ``top_lock`` fails in the same way. ``top_reacq`` was changed
-to wait the lock-count delay of the loop specification before a loss of lock, and that version has
-not run to its end. ``top_sec_sync``, ``top_sustained`` and ``top_stream_rates`` under Verilator were
+PLL lock after 90 ms at 45 dB-Hz, and ``top_lock`` fails in the same way. ``top_reacq`` and
+``top_reacq_stop`` pass in lite under the simulator on ``amber``, in 144 M and 70 M cycles, on the
+tree before the FLL reference phase went into the loop engine. ``top_reacq`` passes with it as well,
+in 159 M cycles, with one channel locking again 251 ms after its restart. In
+``top_reacq`` every channel lost lock on the tenth dump after the commit, the last three searches
+ended one snapshot (3.27 M cycles) apart, and the restarted channels locked again 33 to 189 ms after
+their restarts. Neither
+test was run in survey or under Verilator, whose top-level build did not finish on the loaded
+machine. ``top_sec_sync``, ``top_sustained`` and ``top_stream_rates`` under Verilator were
 not run on this release. ``loop_jitter_coherent`` passed in both builds on ``amber``.
 
 ``top_sec_sync`` and ``top_coherent`` pass in lite under the team simulator. The table gives their

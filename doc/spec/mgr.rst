@@ -204,8 +204,8 @@ as a host START, with the settings below, and the channel starts in pull-in with
 START field            value
 =====================  ==========================================================================
 ref_sample             n0 of the result
-ref_chip, code frac    q x 2^30 - round(n0_frac x CODE_RATE_NOMINAL / 256) in 2^-32 chip, plus
-                       10,230 x 2^32 when negative
+ref_chip, code frac    q x 2^30 + 2^29 - round(n0_frac x CODE_RATE_NOMINAL / 256) in 2^-32
+                       chip, plus 10,230 x 2^32 when negative
 ref_sec_idx            0, the secondary synchronizer finds the secondary phase later
 carr_rate              round(d x 2^32 x 62.5 / fs) for the Doppler d of peak 1, within one step
 antenna, codes         antenna of the result, pilot, data and secondary codes of its job
@@ -213,7 +213,10 @@ spacings, loop         ``handoff_cfg``, with ``reacquire`` forced on for a reacq
 =====================  ==========================================================================
 
 The code phase q of peak 1 counts quarter chips at n0 + n0_frac / 256 samples, so the fraction is
-taken back to the whole sample n0 with the nominal code rate. Its code-Doppler error is below 10^-5
+taken back to the whole sample n0 with the nominal code rate. Cell q matches every phase from q up
+to q + 1 quarter chips, because the acquisition replica starts in the middle of the quarter chip.
+The handoff therefore adds half a cell (2^29, 1/8 chip), which removes the mean bias of the cell
+index and leaves an error within ±1/8 chip of the cell. Its code-Doppler error is below 10^-5
 chip. The carrier rate is computed as ``(abs(d) * K + 2^15) >> 16`` with the sign of d, where K =
 round(2^48 x 62.5 / fs) is 429,916,570 in survey and 1,074,791,425 in lite, so no divider is
 needed. The start is refused, with an event ``NO_CHANNEL``, when no channel is free, when the named
@@ -238,17 +241,30 @@ few hundredths of a chip of code Doppler over its snapshots, because a snapshot 
 code period. The job then searches three code blocks centred on the block of the predicted phase
 (modulo the build's block count).
 
-The engine freezes a fresh window only when its capturing bank already holds the job's snapshots
-of the job's antenna, and otherwise searches an older frozen window, whose phase the manager does
-not know. The manager therefore keeps the sample of the engine's last job and of the last change of
-the hinted antenna, and it asks for the narrow search only when the later of the two is at least
-N x 409,200 samples (survey) or N x 163,680 samples (lite) plus 4,096 samples old, N being the
-snapshot count of ``reacq_cfg``, and when the hinted antenna is the channel's. Every other
-reacquisition, and one whose epoch is more than 2^24 samples old, searches every code block. Its
-centre Doppler is round(carr_rate x (fs / 62.5) / 2^32) fine bins. It takes coarse
-bins, noncoherent count, power shift and thresholds from ``reacq_cfg``, asks for a new snapshot and
-a handoff, and carries ``reacq`` = 1, the channel and the channel's generation. Its tag is the
+A reacquisition job asks for a new snapshot. The engine freezes a window that ends when it takes
+the job if its capturing bank already holds the job's snapshots of the job's antenna, and otherwise
+it waits and freezes the window when that capture completes. The prediction is made for the take,
+so the manager asks for the narrow search only when it knows the capture to be complete. It keeps a
+capture start, which is the sample of the engine's last take, moved on to the end of that job's own
+capture when the job found its capture short, and to the sample of a later change of the hinted
+antenna. The estimate is never earlier than the engine's own start. The search is narrow when the
+capture start is at least N x 409,200 samples (survey) or N x 163,680 samples (lite) plus 4,096
+samples old, N being the snapshot count of ``reacq_cfg``, and when the hinted antenna is the
+channel's. Every other reacquisition, and one whose epoch is more than 2^24 samples old, searches
+every code block. Its centre Doppler is round(carr_rate x (fs / 62.5) / 2^32) fine bins. It takes
+coarse bins, noncoherent count, power shift and thresholds from ``reacq_cfg``, asks for a new
+snapshot and a handoff, and carries ``reacq`` = 1, the channel and the channel's generation. Its tag is the
 channel number.
+
+A reacquisition never searches the frozen bank. Its window ended at the engine's previous take,
+which may come before the loss, so it can show a satellite that is no longer received, and the
+manager does not know its n0. Because every reacquisition needs N snapshots captured after the
+previous freeze, searches that follow each other are at least N x 10 ms apart, and only the first
+after an idle engine finds its capture complete. Each later one waits for its capture in the engine
+and then searches every code block. A full search takes 40 x B x N passes of 40,920 cycles (5.0 ms
+for B = N = 1 coarse bins and snapshots) and a narrow one 3 x B x N passes (0.38 ms). So when k
+channels are lost at once, their searches end about max(N x 10 ms, 5 x B x N ms) apart, and each
+result after the first comes 4.6 x B x N ms later than a narrow search would give it.
 
 When the result comes back with the generation still current and the channel still searching, a
 pass restarts the channel through the handoff above, and a fail releases it with an event
@@ -327,16 +343,19 @@ test                    what it checks
                         searches only with a fresh window, events queued or counted as dropped
 ``mgr_reacq_stop``      stop and release while the request waits and while the search runs,
                         stale results dropped
+``mgr_reacq_capture``   a reacquisition after a host job that waited for two snapshots searches
+                        every block until the capture after that job's freeze is complete
 ``mgr_reset``           reset with commands, jobs and a reacquisition in flight, ports low in
                         reset and in the first cycle after it, a command and a push held over
                         that cycle
 ======================  ======================================================================
 
-The manager alone was synthesized for the survey build at the slow corner, and it meets the
-3,055 ps clock with 86 ps of slack. The structural check finds no latch, loop, undriven or multiply
-driven net and no read past the end of an array in the manager or the register file, in either
-build. The unit tests do not cover a real acquisition engine. The engine model of ``mgr_reacq_all``
-takes each job at once and searches a window that starts when it takes the job, so the narrow
-search is checked only for that case, and the rule that chooses between a narrow and a full search
-is checked against the spacing of the jobs. Back-to-back reacquisitions therefore search the whole
-code range in practice, which takes about 40 passes per coarse bin and snapshot.
+The manager alone was synthesized for the survey build at the slow corner, and it met the
+3,055 ps clock with 86 ps of slack. That run came before the half-cell handoff and the capture
+start of a waiting job, and neither change has been synthesized since. The structural check finds
+no latch, loop, undriven or multiply driven net and no read past the end of an array in the manager
+or the register file, in either build. The unit tests do not cover a real acquisition engine. The
+engine model of ``mgr_reacq_all`` takes each job at once and searches a window that starts when it
+takes the job, so the narrow search is checked only for that case, and the rule that chooses
+between a narrow and a full search is checked against the spacing of the jobs. The top-level tests
+``top_reacq`` and ``top_reacq_stop`` run the manager with the real engine.
