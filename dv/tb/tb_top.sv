@@ -36,6 +36,8 @@ module tb_top;
   `include "top_timing_modes.svh"
   `include "top_blank_boundary.svh"
   `include "top_stream_rates.svh"
+  `include "top_sync_gen.svh"
+  `include "top_side_peak.svh"
 
   // Stop when +test names no test of this testbench
   initial begin
@@ -60,7 +62,9 @@ module tb_top;
       "top_mark_stamp",
       "top_pps_modes",
       "top_blank_boundary",
-      "top_stream_rates":
+      "top_stream_rates",
+      "top_sync_gen",
+      "top_side_peak":
       ;
       default: $fatal(1, "tb_top: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase

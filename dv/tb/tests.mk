@@ -119,3 +119,15 @@ TESTS += top_stream_rates
 top_stream_rates_BENCH := top
 top_stream_rates_SEEDS := amber
 top_stream_rates_LONG := 1
+
+# Lock of four channels, then sixteen 10 ms signs before the requests queue
+TESTS += top_sync_gen
+top_sync_gen_BENCH := top
+top_sync_gen_SEEDS := amber
+top_sync_gen_LONG := 1
+
+# Pull-in from half a chip off until the side-peak step and some 10 ms dumps after it
+TESTS += top_side_peak
+top_side_peak_BENCH := top
+top_side_peak_SEEDS := amber
+top_side_peak_LONG := 1
