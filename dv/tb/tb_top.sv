@@ -38,6 +38,7 @@ module tb_top;
   `include "top_stream_rates.svh"
   `include "top_sync_gen.svh"
   `include "top_side_peak.svh"
+  `include "top_sync_retry.svh"
 
   // Stop when +test names no test of this testbench
   initial begin
@@ -64,7 +65,8 @@ module tb_top;
       "top_blank_boundary",
       "top_stream_rates",
       "top_sync_gen",
-      "top_side_peak":
+      "top_side_peak",
+      "top_sync_retry":
       ;
       default: $fatal(1, "tb_top: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase

@@ -131,3 +131,9 @@ TESTS += top_side_peak
 top_side_peak_BENCH := top
 top_side_peak_SEEDS := amber
 top_side_peak_LONG := 1
+
+# Three failed searches, a STOP, a restart and a loss of lock, each a few tens of milliseconds apart
+TESTS += top_sync_retry
+top_sync_retry_BENCH := top
+top_sync_retry_SEEDS := amber
+top_sync_retry_LONG := 1
