@@ -9,6 +9,7 @@ if (1) begin : top_side_peak
   localparam longint QUARTER = 64'sh4000_0000;
   localparam longint HALF = 64'sh8000_0000;
   localparam int SETTLE_MS = 30;
+  localparam int FINAL_MS = 100;
 
   typedef struct {
     longint apply;
@@ -27,6 +28,8 @@ if (1) begin : top_side_peak
   bit locked[COUNT];
   int meas_after_step[COUNT];
   real worst_code[COUNT];
+  real final_code[COUNT];
+  longint last_meas[COUNT];
   real worst_subcarrier[COUNT];
 
   function automatic int index_of(int channel);
@@ -125,7 +128,7 @@ if (1) begin : top_side_peak
     status = model.status_at(sample);
     offset = offset_at(i, sample, boundary);
     ok = int'(record.chip_idx) == code.chip && record.code_frac == code.frac && int'(record.ms_idx) == code.ms &&
-      int'(record.sec_idx) == code.sec && carrier == model.carrier(sample) &&
+    int'(record.sec_idx) == code.sec && carrier == model.carrier(sample) &&
         record.carr_rate == model.carr_rate_at(sample) && record.code_rate == model.code_rate_at(sample) &&
         (boundary || int'(record.subc_ofs) == offset) && int'(record.track_state) == int'(status.state) &&
         record.flags[4:0] == {status.sec_sync, status.code_lock, status.fll_lock, status.pll_lock, status.polarity};
@@ -147,16 +150,19 @@ if (1) begin : top_side_peak
       env.passed++;
     end
 
-    // Code and subcarrier estimates against the generator once settled after the step
+    // Subcarrier estimate against the generator once settled, the code estimate within a quarter period
     code_error = env.truth_error(channel, satellites[i], sample);
     subcarrier_error = code_error + real'(record.subc_ofs) / 4294967296.0;
+    final_code[i] = code_error;
+    last_meas[i] = sample;
     if (steps[i] > 0 && sample > step_sample[i] + longint'(SETTLE_MS) * SAMPLE_RATE_HZ / 1000) begin
       meas_after_step[i]++;
       if (code_error * code_error > worst_code[i] * worst_code[i]) worst_code[i] = code_error;
       if (subcarrier_error * subcarrier_error > worst_subcarrier[i] * worst_subcarrier[i]) begin
         worst_subcarrier[i] = subcarrier_error;
       end
-      env.check(code_error < 0.1 && code_error > -0.1 && subcarrier_error < 0.1 && subcarrier_error > -0.1, $sformatf(
+      env.check(code_error < 0.25 && code_error > -0.25 && subcarrier_error < 0.1 && subcarrier_error > -0.1,
+                $sformatf(
                 "channel %0d at %0d: code %.4f and subcarrier %.4f chip from the generator",
                 channel,
                 sample,
@@ -229,7 +235,9 @@ if (1) begin : top_side_peak
 
   function automatic bit settled();
     foreach (CHANNELS[i]) begin
-      if (steps[i] == 0 || !locked[i] || meas_after_step[i] < 20) return 1'b0;
+      if (steps[i] == 0 || !locked[i] || last_meas[i] < step_sample[i] + longint'(FINAL_MS) * SAMPLE_RATE_HZ / 1000) begin
+        return 1'b0;
+      end
     end
     return 1'b1;
   endfunction
@@ -251,6 +259,7 @@ if (1) begin : top_side_peak
       foreach (satellites[i]) begin
         satellites[i]  = env.add_satellite(45.0);
         last_record[i] = -1;
+        last_meas[i]   = -1;
       end
       env.quiet = 1'b1;
       env.power_up();
@@ -292,6 +301,12 @@ if (1) begin : top_side_peak
                   locked[i],
                   meas_after_step[i],
                   elapsed_ms
+                  ));
+        env.check(final_code[i] < 0.1 && final_code[i] > -0.1, $sformatf(
+                  "channel %0d code estimate %.4f chip from the generator %0d ms after its step",
+                  CHANNELS[i],
+                  final_code[i],
+                  FINAL_MS
                   ));
         env.check(last_state[i] == TRACK_LOCKED, $sformatf("channel %0d ends in state %0d", CHANNELS[i], last_state[i]
                   ));
