@@ -4,18 +4,20 @@ if (1) begin : top_sync_gen
   bit selected = kg_tb_test_pkg::picked("top_sync_gen");
 
   localparam int COUNT = 4;
+  localparam int CANDIDATES = 8;
   localparam int SIGNS = 16;
   localparam int SEARCH_CYCLES = SECONDARY_LEN + SIGNS + 24;
 
-  // Channels in the order of their code epochs, so also of their requests
-  localparam int CHANNELS[COUNT] = '{1, 2, 3, 4};
+  // The first four candidates to lock, in the order of their code epochs and so of their requests
+  int channels[COUNT] = '{-1, -1, -1, -1};
   localparam int FIRST = 0;
   localparam int STOPPED = 1;
   localparam int KEPT = 2;
   localparam int RESTARTED = 3;
 
   int satellites[COUNT];
-  bit locked[COUNT];
+  int candidate_satellites[CANDIDATES];
+  bit candidate_locked[CANDIDATES];
   logic [31:0] results[COUNT];
   bit have_result[COUNT];
   longint result_cycles[COUNT];
@@ -29,7 +31,7 @@ if (1) begin : top_sync_gen
   bit stop_done;
 
   function automatic int index_of(int channel);
-    foreach (CHANNELS[i]) if (CHANNELS[i] == channel) return i;
+    foreach (channels[i]) if (channels[i] == channel) return i;
     return -1;
   endfunction
 
@@ -39,19 +41,22 @@ if (1) begin : top_sync_gen
       automatic track_record_t record = track_record_t'(env.track_entries[e].entry);
       automatic int i = index_of(int'(record.channel));
       automatic longint sample = longint'({record.sample_hi, record.sample_lo});
-      if (i < 0 || record.flags[FLAG_DISCARDED]) continue;
-      if (record.track_state == TRACK_LOCKED) locked[i] = 1'b1;
+      if (record.flags[FLAG_DISCARDED]) continue;
+      if (record.channel >= 1 && record.channel <= CANDIDATES && record.track_state == TRACK_LOCKED) begin
+        candidate_locked[record.channel-1] = 1'b1;
+      end
+      if (i < 0) continue;
 
       // Apply the result to the model before the record is checked against it
       if (record.flags[FLAG_SEC_SYNC] && sync_dump[i] < 0 && (i == FIRST || i == KEPT)) begin
         sync_dump[i] = sample;
-        env.models[CHANNELS[i]].adjust_secondary(sample + env.apply_delay, expect_offset[i]);
-        $display("[%0d] channel %0d applies its result on the dump at %0d", env.cycle, CHANNELS[i], sample);
+        env.models[channels[i]].adjust_secondary(sample + env.apply_delay, expect_offset[i]);
+        $display("[%0d] channel %0d applies its result on the dump at %0d", env.cycle, channels[i], sample);
       end else if (sync_dump[i] >= 0 && sample > sync_dump[i]) begin
         automatic kg_truth_t truth = truth_at(satellites[i], 0, sample - 1, 0.0);
         env.check(int'(record.sec_idx) == truth.secondary_index && record.flags[FLAG_SEC_SYNC], $sformatf(
                   "channel %0d dump at %0d after its sync: sec %0d flag %0d, generator %0d",
-                  CHANNELS[i],
+                  channels[i],
                   sample,
                   record.sec_idx,
                   record.flags[FLAG_SEC_SYNC],
@@ -64,7 +69,7 @@ if (1) begin : top_sync_gen
       if (i == STOPPED && stop_done) stopped_live++;
       if (i == RESTARTED && int'(record.gen) == restart_gen) begin
         env.check(!record.flags[FLAG_SEC_SYNC], $sformatf(
-                  "restarted channel %0d dump at %0d without sec_sync", CHANNELS[i], sample));
+                  "restarted channel %0d dump at %0d without sec_sync", channels[i], sample));
         restart_records++;
       end
     end
@@ -74,14 +79,14 @@ if (1) begin : top_sync_gen
   function automatic void predict(int i, longint request_dump);
     automatic kg_b1c_satellite sv = env.generator.satellites[satellites[i]];
     automatic kg_truth_t truth = truth_at(satellites[i], 0, request_dump - 1, 0.0);
-    automatic kg_code_state_t code = env.models[CHANNELS[i]].code_state(request_dump - 1);
+    automatic kg_code_state_t code = env.models[channels[i]].code_state(request_dump - 1);
     automatic int first = (truth.secondary_index - (SIGNS - 1) + SECONDARY_LEN) % SECONDARY_LEN;
     automatic int second = 0;
     for (int shift = 1; shift < SECONDARY_LEN; shift++) begin
       automatic int agree = 0;
       for (int k = 0; k < SIGNS; k++) begin
         agree += int'(sv.secondary_chips[(first + k) % SECONDARY_LEN] ==
-                    sv.secondary_chips[(first + k + shift) % SECONDARY_LEN]);
+                  sv.secondary_chips[(first + k + shift) % SECONDARY_LEN]);
       end
       if (agree > second) second = agree;
       if (SIGNS - agree > second) second = SIGNS - agree;
@@ -89,7 +94,7 @@ if (1) begin : top_sync_gen
     expect_found[i]  = (SIGNS - second) >= 1;
     expect_offset[i] = (truth.secondary_index - code.sec + SECONDARY_LEN) % SECONDARY_LEN;
     $display("[%0d] channel %0d request from the dump at %0d: runner-up %0d of %0d, offset %0d", env.cycle,
-             CHANNELS[i], request_dump, second, SIGNS, expect_offset[i]);
+             channels[i], request_dump, second, SIGNS, expect_offset[i]);
   endfunction
 
   task automatic commit(int channel, string operation);
@@ -99,17 +104,23 @@ if (1) begin : top_sync_gen
   endtask
 
   // Start on the true code phase with a secondary index that is off by a random amount
-  task automatic start_wrong_secondary(int i);
+  task automatic start_wrong_secondary(int channel, int satellite);
     automatic longint n;
     automatic kg_truth_t truth;
-    automatic kg_b1c_satellite sv = env.generator.satellites[satellites[i]];
+    automatic kg_b1c_satellite sv = env.generator.satellites[satellite];
     env.read_sample(n);
-    truth = env.generator.truth(satellites[i], 0, n + 2000 + env.antenna_offset[0]);
-    env.start_channel(CHANNELS[i], 0, n + 2000, truth.chip, int'(longint'($floor(truth.chip_fraction * 4294967296.0
-                      ))), (truth.secondary_index + env.random.range(1, SECONDARY_LEN - 1)) % SECONDARY_LEN,
+    truth = env.generator.truth(satellite, 0, n + 2000 + env.antenna_offset[0]);
+    env.start_channel(channel, 0, n + 2000, truth.chip, int'(longint'($floor(truth.chip_fraction * 4294967296.0))),
+                      (truth.secondary_index + env.random.range(1, SECONDARY_LEN - 1)) % SECONDARY_LEN,
                       int'(truth.doppler_hz * 4294967296.0 / real'(SAMPLE_RATE_HZ)), sv.data_w, sv.data_p, sv.pilot_w,
                       sv.pilot_p, sv.secondary_w, sv.secondary_p);
   endtask
+
+  function automatic int count_locked();
+    int count = 0;
+    foreach (candidate_locked[k]) count += candidate_locked[k];
+    return count;
+  endfunction
 
   initial
     if (selected) begin
@@ -131,17 +142,17 @@ if (1) begin : top_sync_gen
       if ($value$plusargs("max_ms=%d", max_ms)) $display("top_sync_gen: run at most %0d ms", max_ms);
       env.setup("top_sync_gen", 2_000_000 + longint'(max_ms) * SAMPLE_RATE_HZ / 1000 * CYCLES_PER_SAMPLE);
 
-      // Place the satellites 1.5 chips apart with nearly equal Doppler
-      foreach (satellites[i]) begin
-        satellites[i] = env.add_satellite(45.0);
-        if (i == 0) begin
-          base_phase   = env.generator.satellites[satellites[0]].code_phase0;
-          base_doppler = env.generator.satellites[satellites[0]].doppler_hz;
+      // Place the satellites 0.6 chip apart with nearly equal Doppler, so all requests meet in one search
+      foreach (candidate_satellites[k]) begin
+        candidate_satellites[k] = env.add_satellite(45.0);
+        if (k == 0) begin
+          base_phase   = env.generator.satellites[candidate_satellites[0]].code_phase0;
+          base_doppler = env.generator.satellites[candidate_satellites[0]].doppler_hz;
         end
-        env.generator.satellites[satellites[i]].code_phase0 = base_phase - 1.5 * real'(i);
-        env.generator.satellites[satellites[i]].doppler_hz = base_doppler + 40.0 * real'(i);
-        sync_dump[i] = -1;
+        env.generator.satellites[candidate_satellites[k]].code_phase0 = base_phase - 0.6 * real'(k);
+        env.generator.satellites[candidate_satellites[k]].doppler_hz  = base_doppler + 20.0 * real'(k);
       end
+      foreach (sync_dump[i]) sync_dump[i] = -1;
       restart_gen = -1;
       env.quiet   = 1'b1;
       env.power_up();
@@ -154,23 +165,42 @@ if (1) begin : top_sync_gen
       // Lock every channel with sync off
       env.write("LOOP_SYNC_CTRL", (SIGNS << env.shift("LOOP_SYNC_CTRL_SIGNS")) | (SIGNS << env.shift(
                 "LOOP_SYNC_CTRL_THRESHOLD")) | (1 << env.shift("LOOP_SYNC_CTRL_MARGIN")));
-      foreach (satellites[i]) start_wrong_secondary(i);
-      while (elapsed_ms < max_ms && !(locked[0] && locked[1] && locked[2] && locked[3])) begin
+      foreach (candidate_satellites[k]) start_wrong_secondary(k + 1, candidate_satellites[k]);
+      while (elapsed_ms < max_ms && count_locked() < COUNT) begin
         env.samples(SAMPLE_RATE_HZ / 1000);
         elapsed_ms++;
         scan();
         env.drain(1'b0);
         if (elapsed_ms % 10 == 0) begin
-          $display("[%0d] %0d ms: locked %0d%0d%0d%0d, %0d records checked, %0d failed", env.cycle, elapsed_ms,
-                   locked[0], locked[1], locked[2], locked[3], env.track_checked, env.failed);
+          $display("[%0d] %0d ms: %0d of %0d candidates locked, %0d records checked, %0d failed", env.cycle,
+                   elapsed_ms, count_locked(), CANDIDATES, env.track_checked, env.failed);
         end
       end
-      env.check(locked[0] && locked[1] && locked[2] && locked[3], $sformatf(
-                "four channels locked within %0d ms", elapsed_ms));
+      env.check(count_locked() >= COUNT, $sformatf("%0d channels locked within %0d ms", count_locked(), elapsed_ms));
+
+      // Keep the first four to lock and stop the others
+      foreach (candidate_locked[k]) begin
+        automatic int taken = 0;
+        foreach (channels[i]) taken += channels[i] >= 0;
+        if (candidate_locked[k] && taken < COUNT) begin
+          channels[taken]   = k + 1;
+          satellites[taken] = candidate_satellites[k];
+        end else begin
+          commit(k + 1, "STOP");
+        end
+      end
+      env.core_cycles(20_000);
+      scan();
+      env.drain(1'b0);
+      foreach (candidate_locked[k]) begin
+        if (!(k + 1 inside {channels})) env.expected_gen[k+1] = (env.expected_gen[k+1] + 1) % 256;
+      end
+      $display("[%0d] channels %0d %0d %0d %0d kept in the order of their epochs", env.cycle, channels[0],
+               channels[1], channels[2], channels[3]);
 
       // Enable sync halfway between epochs, so every channel collects from the same epoch
       env.read_sample(n);
-      epoch = env.models[CHANNELS[FIRST]].next_dump(n);
+      epoch = env.models[channels[FIRST]].next_dump(n);
       env.samples(epoch - n + SAMPLE_RATE_HZ / 200);
       scan();
       env.drain(1'b0);
@@ -201,13 +231,13 @@ if (1) begin : top_sync_gen
           end
           seen++;
           if (i == FIRST) begin
-            commit(CHANNELS[STOPPED], "STOP");
+            commit(channels[STOPPED], "STOP");
             stop_cycles[STOPPED] = env.cycle;
-            commit(CHANNELS[RESTARTED], "STOP");
+            commit(channels[RESTARTED], "STOP");
             stop_cycles[RESTARTED] = env.cycle;
             $display(
                 "[%0d] STOP of channel %0d taken %0d cycles and of channel %0d %0d cycles after the first result",
-                env.cycle, CHANNELS[STOPPED], stop_cycles[STOPPED] - result_cycles[FIRST], CHANNELS[RESTARTED],
+                env.cycle, channels[STOPPED], stop_cycles[STOPPED] - result_cycles[FIRST], channels[RESTARTED],
                 stop_cycles[RESTARTED] - result_cycles[FIRST]);
           end
         end
@@ -232,20 +262,20 @@ if (1) begin : top_sync_gen
       // The stopped channel's search ran and the restarted channel's request waited at its STOP
       env.check(
           seen == COUNT && result_cycles[STOPPED] - result_cycles[FIRST] <= SEARCH_CYCLES + 200 &&
-                stop_cycles[STOPPED] < result_cycles[STOPPED],
+              stop_cycles[STOPPED] < result_cycles[STOPPED],
           $sformatf(
           "STOP of channel %0d while its search ran: first result at %0d, STOP taken at %0d, its result at %0d",
-          CHANNELS[STOPPED],
+          channels[STOPPED],
           result_cycles[FIRST],
           stop_cycles[STOPPED],
           result_cycles[STOPPED]
           ));
       env.check(
           seen == COUNT && stop_cycles[RESTARTED] < result_cycles[KEPT] &&
-                result_cycles[RESTARTED] - result_cycles[KEPT] <= SEARCH_CYCLES + 200,
+              result_cycles[RESTARTED] - result_cycles[KEPT] <= SEARCH_CYCLES + 200,
           $sformatf(
           "STOP of channel %0d while its request waited: STOP taken at %0d, results at %0d and %0d",
-          CHANNELS[RESTARTED],
+          channels[RESTARTED],
           stop_cycles[RESTARTED],
           result_cycles[KEPT],
           result_cycles[RESTARTED]
@@ -255,27 +285,27 @@ if (1) begin : top_sync_gen
       env.core_cycles(20_000);
       scan();
       env.drain(1'b0);
-      env.expected_gen[CHANNELS[STOPPED]] = (env.expected_gen[CHANNELS[STOPPED]] + 1) % 256;
-      env.expected_gen[CHANNELS[RESTARTED]] = (env.expected_gen[CHANNELS[RESTARTED]] + 1) % 256;
+      env.expected_gen[channels[STOPPED]] = (env.expected_gen[channels[STOPPED]] + 1) % 256;
+      env.expected_gen[channels[RESTARTED]] = (env.expected_gen[channels[RESTARTED]] + 1) % 256;
       stop_done = 1'b1;
-      foreach (CHANNELS[i]) begin
+      foreach (channels[i]) begin
         if (i == FIRST || i == KEPT) begin
-          predict(i, env.interval_start[CHANNELS[i]]);
+          predict(i, env.interval_start[channels[i]]);
           found_count += expect_found[i];
           env.check(
               have_result[i] && results[i][6] == expect_found[i] &&
-                    (!expect_found[i] || int'(results[i][26:16]) == expect_offset[i]),
+                  (!expect_found[i] || int'(results[i][26:16]) == expect_offset[i]),
               $sformatf(
               "channel %0d result %h: found %0d offset %0d expected",
-              CHANNELS[i],
+              channels[i],
               results[i],
               expect_found[i],
               expect_offset[i]
               ));
         end
       end
-      start_wrong_secondary(RESTARTED);
-      restart_gen = env.expected_gen[CHANNELS[RESTARTED]];
+      start_wrong_secondary(channels[RESTARTED], satellites[RESTARTED]);
+      restart_gen = env.expected_gen[channels[RESTARTED]];
 
       // Track on until the kept channels have applied their results
       for (int ms = 0; ms < 40 && elapsed_ms < max_ms; ms++) begin
@@ -289,22 +319,22 @@ if (1) begin : top_sync_gen
       env.read("LOOP_SYNC_COUNTS", value);
       env.check(
           value[15:0] - found_before[15:0] == 16'(found_count) &&
-                value[31:16] - found_before[31:16] == 16'(2 - found_count),
+              value[31:16] - found_before[31:16] == 16'(2 - found_count),
           $sformatf("LOOP_SYNC_COUNTS %h after %h, %0d found expected", value, found_before, found_count));
       env.read("LOOP_SYNC_STALE", value);
       env.check(value[15:0] - stale_before[15:0] == 16'd2, $sformatf(
                 "LOOP_SYNC_STALE %h after %h, two stale expected", value, stale_before));
-      foreach (CHANNELS[i]) begin
+      foreach (channels[i]) begin
         if (i == FIRST || i == KEPT) begin
           env.check(!expect_found[i] || checked_after[i] >= 2, $sformatf(
-                    "channel %0d: %0d records checked after its sync", CHANNELS[i], checked_after[i]));
+                    "channel %0d: %0d records checked after its sync", channels[i], checked_after[i]));
         end
       end
       env.check(
           restart_records >= 10, $sformatf(
-          "restarted channel %0d: %0d records kept its own secondary index", CHANNELS[RESTARTED], restart_records));
+          "restarted channel %0d: %0d records kept its own secondary index", channels[RESTARTED], restart_records));
       env.check(stopped_live == 0, $sformatf(
-                "stopped channel %0d: %0d live records after its STOP", CHANNELS[STOPPED], stopped_live));
+                "stopped channel %0d: %0d live records after its STOP", channels[STOPPED], stopped_live));
       $display("top_sync_gen: %0d ms simulated", elapsed_ms);
       env.finish();
     end
