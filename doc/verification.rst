@@ -270,6 +270,22 @@ Tests
      - A channel started on a wrong secondary index synchronizes, then every record's secondary index,
        polarity and soft-symbol sign match the generator and the code phase is right over the whole
        secondary period
+   * - ``top_sync_gen`` (long)
+     - Of eight channels whose code epochs lie 0.6 chip apart, the first four to lock send their
+       requests together, and the others are stopped. One is stopped while its search runs and one is stopped and restarted while its request waits.
+       Both results must be counted stale, the restarted channel keeps the secondary index of its
+       restart, and the other two take their results as the generator's secondary code predicts
+   * - ``top_side_peak`` (long)
+     - Two channels start half a chip early and late, on the BOC(1,1) side peaks, with the SLL
+       closed. Each must make exactly one side-peak step after the lock-count limit of dumps beyond a
+       quarter period and toggle its polarity. Every measurement must stay on the sum of the rates
+       with the offset of the update in force. From 30 ms after the step the subcarrier estimate must
+       be within 0.1 chip of the generator and the code estimate within a quarter period, and 100 ms
+       after it the code estimate within 0.1 chip
+   * - ``top_sync_retry`` (long)
+     - Every search fails on a threshold above N. Each failed result in the registers must answer a
+       request of the sign rules, followed on the channel's records, and no result may follow a STOP
+       or a loss of lock. After a restart with the same secondary shift, N new signs are collected
    * - ``top_move``
      - A tracking channel moved to antenna 1 in the middle of an interval keeps its phase bit for bit,
        with taps that mix both antennas across the move (survey), and a move refused in lite
@@ -311,7 +327,7 @@ Invariants and corner cases
    * - A stop or release while a reacquisition waits or its search runs
      - ``mgr_reacq_stop``
    * - A sync result for a channel restarted while its request is out
-     - ``loop_sync_gen``
+     - ``loop_sync_gen``, ``top_sync_gen``
    * - A 1PPS steer write in the cycle of a pulse end
      - ``timing_steer``
    * - A time mark while one is pending
@@ -323,7 +339,7 @@ Invariants and corner cases
    * - A code epoch on the measurement sample
      - ``lane_capture_epoch``, ``top_track``
    * - A double-estimator started on a BOC side peak
-     - ``loop_sidepeak``
+     - ``loop_sidepeak``, ``top_side_peak``
 
 Targets
 -------
