@@ -548,6 +548,48 @@ to wait the lock-count delay of the loop specification before a loss of lock, an
 not run to its end. ``top_sec_sync``, ``top_sustained`` and ``top_stream_rates`` under Verilator were
 not run on this release. ``loop_jitter_coherent`` passed in both builds on ``amber``.
 
+``top_sync_gen`` and ``top_side_peak`` ran under the simulator on ``amber``. The table gives the
+simulated time after the start of the channels and the wall time on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 15 15 25
+
+   * - Run
+     - Result
+     - Simulated
+     - Wall time
+     - Tree
+   * - ``top_sync_gen``, lite
+     - pass
+     - 240 ms
+     - 31 min
+     - before the lock changes
+   * - ``top_side_peak``, lite
+     - pass
+     - 285 ms
+     - 33 min
+     - before the lock changes
+   * - ``top_side_peak``, survey
+     - pass
+     - 270 ms
+     - 43 min
+     - before the lock changes
+   * - ``top_side_peak``, lite
+     - pass
+     - 270 ms
+     - 19 min
+     - with the lock changes
+
+In the lite run of ``top_sync_gen`` the four results came 1,824 to 1,840 cycles apart, so each
+request waited for the one before it, and both STOPs were taken within 126 cycles of the first
+result. In ``top_side_peak`` each channel made one step, 120 to 160 ms after its start, and from
+30 ms after the step the subcarrier estimate stayed within 0.05 chip of the generator. The code
+estimate was still up to 0.2 chip off at that time and within 0.1 chip 100 ms after the step, as
+the 3 Hz DLL closes. The test runs the DLL at 3 Hz and the SLL at 25 Hz to reach the step within
+300 ms, much wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` and every run of
+these tests under Verilator have not been run.
+
 The mutants of the acquisition engine, the synchronizer, the manager's M15 and the new rows M37 to
 M40 were run by hand. M31, M32, M34, M35, M36, M37 and M40 are killed, and M33, M38 and M39 survive
 as listed in ``dv/mutants/open.tsv``.
