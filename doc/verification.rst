@@ -565,6 +565,11 @@ simulated time after the start of the channels and the wall time on the shared m
      - 240 ms
      - 31 min
      - before the lock changes
+   * - ``top_sync_gen``, survey
+     - pass
+     - 240 ms
+     - 47 min
+     - with the lock changes
    * - ``top_side_peak``, lite
      - pass
      - 285 ms
@@ -581,7 +586,7 @@ simulated time after the start of the channels and the wall time on the shared m
      - 19 min
      - with the lock changes
 
-In the lite run of ``top_sync_gen`` the four results came 1,824 to 1,840 cycles apart, so each
+In both runs of ``top_sync_gen`` the four results came 1,824 to 1,840 cycles apart, so each
 request waited for the one before it, and both STOPs were taken within 126 cycles of the first
 result. In ``top_side_peak`` each channel made one step, 120 to 160 ms after its start, and from
 30 ms after the step the subcarrier estimate stayed within 0.05 chip of the generator. The code
