@@ -565,6 +565,11 @@ simulated time after the start of the channels and the wall time on the shared m
      - 240 ms
      - 31 min
      - before the lock changes
+   * - ``top_sync_gen``, lite
+     - pass
+     - 240 ms
+     - 25 min
+     - with the lock changes
    * - ``top_sync_gen``, survey
      - pass
      - 240 ms
