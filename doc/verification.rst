@@ -286,6 +286,23 @@ Tests
        be within 4 LSB of the angle of the sum of the interval's wiped PLL prompts (from the records,
        whose taps are checked against the samples sent) plus the polarity, and every other record
        must have ``coherent_disc`` 0 and the previous carrier rate
+   * - ``top_sync_gen`` (long)
+     - Of eight channels whose code epochs lie 0.6 chip apart, the first four to lock send their
+       requests together, and the others are stopped. One is stopped while its search runs, and one is
+       stopped and restarted while its request waits.
+       Both results must be counted stale, the restarted channel keeps the secondary index of its
+       restart, and the other two take their results as the generator's secondary code predicts
+   * - ``top_side_peak`` (long)
+     - Two channels start half a chip early and late, on the BOC(1,1) side peaks, with the SLL
+       closed. Each must make exactly one side-peak step after the lock-count limit of dumps beyond a
+       quarter period and toggle its polarity. Every measurement must stay on the sum of the rates
+       with the offset of the update in force. From 30 ms after the step the subcarrier estimate must
+       be within 0.1 chip of the generator and the code estimate within a quarter period, and 100 ms
+       after it the code estimate within 0.1 chip
+   * - ``top_sync_retry`` (long)
+     - Every search fails on a threshold above N. Each failed result in the registers must answer a
+       request of the sign rules, followed on the channel's records, and no result may follow a STOP
+       or a loss of lock. After a restart with the same secondary shift, N new signs are collected
    * - ``top_move``
      - A tracking channel moved to antenna 1 in the middle of an interval keeps its phase bit for bit,
        with taps that mix both antennas across the move (survey), and a move refused in lite
@@ -327,7 +344,7 @@ Invariants and corner cases
    * - A stop or release while a reacquisition waits or its search runs
      - ``mgr_reacq_stop``, ``top_reacq_stop``
    * - A sync result for a channel restarted while its request is out
-     - ``loop_sync_gen``
+     - ``loop_sync_gen``, ``top_sync_gen``
    * - A 1PPS steer write in the cycle of a pulse end
      - ``timing_steer``
    * - A time mark while one is pending
@@ -339,7 +356,7 @@ Invariants and corner cases
    * - A code epoch on the measurement sample
      - ``lane_capture_epoch``, ``top_track``
    * - A double-estimator started on a BOC side peak
-     - ``loop_sidepeak``
+     - ``loop_sidepeak``, ``top_side_peak``
 
 Targets
 -------
@@ -660,7 +677,7 @@ run passes. ``top_coherent`` was not run in
 survey. The lite runs under Verilator were stopped without a result, ``top_coherent`` after 30
 minutes and ``top_sec_sync`` after 49 minutes. Their logs were empty, because the output was still buffered.
 
-=================================  ===========  ============  ==========
+=================================  ===========  ============  ===
 Run                                Sample time  Core cycles   Wall time
 =================================  ===========  ============  ==========
 ``top_sec_sync`` lite ``amber``    255 ms       83.5 million  24 minutes
@@ -668,6 +685,58 @@ Run                                Sample time  Core cycles   Wall time
 ``top_coherent`` lite ``amber``    370 ms       121 million   42 minutes
 ``top_sec_sync`` survey ``amber``  140 ms       45.8 million  28 minutes
 =================================  ===========  ============  ==========
+=======
+``top_sync_gen`` and ``top_side_peak`` ran under the simulator on ``amber``. The table gives the
+simulated time after the start of the channels and the wall time on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 15 15 25
+
+   * - Run
+     - Result
+     - Simulated
+     - Wall time
+     - Tree
+   * - ``top_sync_gen``, lite
+     - pass
+     - 240 ms
+     - 31 min
+     - before the lock changes
+   * - ``top_sync_gen``, lite
+     - pass
+     - 240 ms
+     - 25 min
+     - with the lock changes
+   * - ``top_sync_gen``, survey
+     - pass
+     - 240 ms
+     - 47 min
+     - with the lock changes
+   * - ``top_side_peak``, lite
+     - pass
+     - 285 ms
+     - 33 min
+     - before the lock changes
+   * - ``top_side_peak``, survey
+     - pass
+     - 270 ms
+     - 43 min
+     - before the lock changes
+   * - ``top_side_peak``, lite
+     - pass
+     - 270 ms
+     - 19 min
+     - with the lock changes
+
+In both runs of ``top_sync_gen`` the four results came 1,824 to 1,840 cycles apart, so each
+request waited for the one before it, and both STOPs were taken within 126 cycles of the first
+result. In ``top_side_peak`` each channel made one step, 120 to 160 ms after its start, and from
+30 ms after the step the subcarrier estimate stayed within 0.05 chip of the generator. The code
+estimate was still up to 0.2 chip off at that time and within 0.1 chip 100 ms after the step, as
+the 3 Hz DLL closes. The test runs the DLL at 3 Hz and the SLL at 25 Hz to reach the step within
+300 ms, much wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` and every run of
+these tests under Verilator have not been run.
 
 The mutants of the acquisition engine, the synchronizer, the manager's M15 and the new rows M37 to
 M40 were run by hand. M31, M32, M34, M35, M36, M37 and M40 are killed, and M33, M38 and M39 survive

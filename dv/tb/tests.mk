@@ -135,3 +135,21 @@ TESTS += top_stream_rates
 top_stream_rates_BENCH := top
 top_stream_rates_SEEDS := amber
 top_stream_rates_LONG := 1
+
+# Lock of four channels, then sixteen 10 ms signs before the requests queue
+TESTS += top_sync_gen
+top_sync_gen_BENCH := top
+top_sync_gen_SEEDS := amber
+top_sync_gen_LONG := 1
+
+# Pull-in from half a chip off until the side-peak step and some 10 ms dumps after it
+TESTS += top_side_peak
+top_side_peak_BENCH := top
+top_side_peak_SEEDS := amber
+top_side_peak_LONG := 1
+
+# Three failed searches, a STOP, a restart and a loss of lock, each a few tens of milliseconds apart
+TESTS += top_sync_retry
+top_sync_retry_BENCH := top
+top_sync_retry_SEEDS := amber
+top_sync_retry_LONG := 1
