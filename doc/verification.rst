@@ -428,6 +428,9 @@ whole testbench from random values. A test can also set these variables:
    * - ``<test>_CI_BUILDS_<simulator>``
      - Builds that ``make test`` runs under that simulator, or ``none``. The test's other builds
        under that simulator run in ``make test-long``
+   * - ``<test>_FOUR_STATE := 1``
+     - The simulator starts the design from unknown values instead of random two-state ones.
+       Verilator runs stay two-state
 
 The make targets are these:
 
@@ -619,8 +622,9 @@ The rows that needed new checks, and the rows that are not killed, are these:
        watchdog, where the test used to loop in zero simulated time
    * - M18
      - ``regfile_race``
-     - Write data offered while the previous write still holds its data, and write data offered
-       before its address
+     - Back-to-back write data, each address following its data by zero to four cycles while
+       responses are held off, so that new write data is offered while the previous write still
+       holds its data
    * - M15
      - ``mgr_reacq_all``
      - A loss event of a current channel must set its reacquisition bit and lead to a search
@@ -630,9 +634,16 @@ The rows that needed new checks, and the rows that are not killed, are these:
    * - M12, M33
      - waived
      - Equivalent, as ``dv/mutants/open.tsv`` explains
-   * - M18, M38, M39
-     - open
-     - No catching test yet, as ``dv/mutants/open.tsv`` explains
+   * - M38
+     - ``timing_steer``
+     - A 1PPS time whose first cycle and per-second correction add up to exactly one sample, for every
+       first cycle of the sample, where the carry into the sample count must be taken
+   * - M39
+     - ``loop_stream``
+     - The extra pass reads a tap that does not exist, which a two-state run reads as zero. The test
+       runs four-state in the simulator (``loop_stream_FOUR_STATE``) and fails any record with an
+       unknown bit. It catches the row in lite only, because in survey the extra write falls outside
+       the record
 
 Row M16 left the table because the reworked channel manager no longer has its line. Rows M31 to M36
 were drawn for the acquisition engine and the secondary-code synchronizer, and rows M37 to M40 for the
@@ -738,9 +749,6 @@ the 3 Hz DLL closes. The test runs the DLL at 3 Hz and the SLL at 25 Hz to reach
 300 ms, much wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` and every run of
 these tests under Verilator have not been run.
 
-The mutants of the acquisition engine, the synchronizer, the manager's M15 and the new rows M37 to
-M40 were run by hand. M31, M32, M34, M35, M36, M37 and M40 are killed, and M33, M38 and M39 survive
-as listed in ``dv/mutants/open.tsv``.
 
 A run of ``.ci/run`` on a clean clone of this tree, with an empty ``HOME`` on the shared 8-core
 machine, passed lint, 692 runs of ``make test`` with two registered known-issue failures
