@@ -36,6 +36,9 @@ read_list $file_list sources includes
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$::env(SYNTH_LIBS)
 set_thread_count $threads
 
+# Buffer signals read by 16 or more register pins, as placement repair will, so reports time those trees
+set_layout_estimate -figures {pin_trees 16}
+
 set include_options {}
 foreach folder $includes {
   lappend include_options -include $folder

@@ -7,16 +7,20 @@ import sys
 
 SECTIONS = ["worst slack", "total negative slack", "endpoints", "worst paths", "cell usage"]
 HEADING = re.compile(r"^==== (.+) ====$")
+ESTIMATE = re.compile(r"\[FLOW-040\]\s*(.*)$")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+)(?:, from (\S+))?")
 PATH_STEP = re.compile(r"^\s+[0-9.]+\s+[0-9.]+\s+[v^]\s+(\d+)\s+\S+\s+\S+\s+\S+ -> \S+ \((\S+)\)")
 
 
 def split_sections(path):
-    sections = {}
+    sections = {"estimate": []}
     current = None
     with open(path) as log:
         for line in log:
             line = line.rstrip("\n")
+            estimate = ESTIMATE.search(line)
+            if estimate:
+                sections["estimate"].append(estimate.group(1))
             match = HEADING.match(line)
             if match:
                 current = match.group(1)
@@ -108,6 +112,11 @@ def main():
 
     print(sections["worst slack"][0].strip())
     print(sections["total negative slack"][0].strip())
+    # Print the layout estimate, which reports by fan-out alone can contradict
+    for estimate in sections["estimate"]:
+        print(f"layout estimate: {estimate}")
+    if not sections["estimate"]:
+        print("layout estimate: none in the log")
     print()
     print(f"{'unit':<12} {'worst slack ps':>15} {'failing ends':>13}  endpoint")
     for unit, (slack, end, _) in sorted(worst.items(), key=lambda item: item[1][0]):
