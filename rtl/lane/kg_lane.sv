@@ -88,6 +88,7 @@ module kg_lane
   logic stale_increment;
 
   logic product_valid;
+  slot_t next_product_slot;
   slot_t product_slot;
   logic product_active;
   logic product_add;
@@ -205,6 +206,7 @@ module kg_lane
       .pilot_chips    (pilot_chips),
       .sec_chip       (sec_chip),
       .chips_ok       (chips_ok),
+      .next_slot      (next_product_slot),
       .out_valid      (product_valid),
       .out_slot       (product_slot),
       .out_active     (product_active),
@@ -224,6 +226,7 @@ module kg_lane
       .rst_n      (rst_n),
       .lane       (LANE_W'(LANE_INDEX)),
       .in_valid   (product_valid),
+      .next_slot  (next_product_slot),
       .in_slot    (product_slot),
       .in_active  (product_active),
       .in_add     (product_add),

@@ -10,6 +10,7 @@ module kg_lane_accum
     input  logic                        rst_n,
     input  lane_t                       lane,
     input  logic                        in_valid,
+    input  slot_t                       next_slot,
     input  slot_t                       in_slot,
     input  logic                        in_active,
     input  logic                        in_add,
@@ -32,22 +33,34 @@ module kg_lane_accum
   /* verilator lint_off UNUSEDSIGNAL */
   logic       unread_q   [CHANNELS_PER_LANE];
   /* verilator lint_on UNUSEDSIGNAL */
+  dump_taps_t acc_read;
   dump_taps_t sum;
+  dump_taps_t acc_next;
+  logic       write_acc;
   logic       write_dump;
 
   // Add the products
   always_comb begin
     for (int t = 0; t < NUM_TAPS; t++) begin
-      sum[t].i = (in_restart ? '0 : acc_q[in_slot][t].i) + (in_add ? TAP_W'(in_i[t]) : '0);
-      sum[t].q = (in_restart ? '0 : acc_q[in_slot][t].q) + (in_add ? TAP_W'(in_q[t]) : '0);
+      sum[t].i = (in_restart ? '0 : acc_read[t].i) + (in_add ? TAP_W'(in_i[t]) : '0);
+      sum[t].q = (in_restart ? '0 : acc_read[t].q) + (in_add ? TAP_W'(in_q[t]) : '0);
     end
   end
 
-  assign write_dump = in_valid && in_active && in_last;
+  assign write_acc  = in_valid && in_active;
+  assign write_dump = write_acc && in_last;
+  assign acc_next   = in_last ? '0 : sum;
 
   always_ff @(posedge clk) begin
-    if (in_valid && in_active) acc_q[in_slot] <= in_last ? '0 : sum;
+    if (write_acc) acc_q[in_slot] <= acc_next;
     if (write_dump) dump_q[in_slot] <= sum;
+  end
+
+  // Read the next slot a cycle early, so the wide read and the add take one cycle each. A write
+  // to that slot in the same cycle is forwarded.
+  always_ff @(posedge clk) begin
+    if (write_acc && in_slot == next_slot) acc_read <= acc_next;
+    else acc_read <= acc_q[next_slot];
   end
 
   // Track unread dump slots

@@ -35,6 +35,7 @@ module kg_lane_replica
     input  logic         [            2:0] pilot_chips,
     input  logic                           sec_chip,
     input  logic                           chips_ok,
+    output slot_t                          next_slot,
     output logic                           out_valid,
     output slot_t                          out_slot,
     output logic                           out_active,
@@ -176,6 +177,8 @@ module kg_lane_replica
       aligned.epoch = in_epoch;
     end
   end
+
+  assign next_slot = aligned.slot;
 
   // Apply the chips
   always_ff @(posedge clk) begin
