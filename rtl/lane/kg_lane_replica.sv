@@ -95,6 +95,25 @@ module kg_lane_replica
   pending_t head;
   pending_t line[DELAY+1];
   pending_t aligned;
+  logic boc11_sign;
+  logic boc61_sign;
+  logic signed [WIPED_W-1:0] boc_wiped_i;
+  logic signed [WIPED_W-1:0] boc_wiped_q;
+
+  // Weigh the BOC(6,1) and BOC(1,1) parts
+  function automatic logic signed [PRODUCT_W-1:0] qmboc_i_of(
+      input logic sign61, input logic sign11, input logic signed [WIPED_W-1:0] value_i,
+      input logic signed [WIPED_W-1:0] value_q);
+    return (sign61 ? -PRODUCT_W'(value_i) : PRODUCT_W'(value_i)) * PRODUCT_W'(QMBOC_WEIGHT_BOC61)
+         + (sign11 ? -PRODUCT_W'(value_q) : PRODUCT_W'(value_q)) * PRODUCT_W'(QMBOC_WEIGHT_BOC11);
+  endfunction
+
+  function automatic logic signed [PRODUCT_W-1:0] qmboc_q_of(
+      input logic sign61, input logic sign11, input logic signed [WIPED_W-1:0] value_i,
+      input logic signed [WIPED_W-1:0] value_q);
+    return (sign61 ? -PRODUCT_W'(value_q) : PRODUCT_W'(value_q)) * PRODUCT_W'(QMBOC_WEIGHT_BOC61)
+         - (sign11 ? -PRODUCT_W'(value_i) : PRODUCT_W'(value_i)) * PRODUCT_W'(QMBOC_WEIGHT_BOC11);
+  endfunction
 
   function automatic logic signed [PRODUCT_W-1:0] flip(input logic negate, input logic signed [PRODUCT_W-1:0] value);
     return negate ? -value : value;
@@ -143,10 +162,9 @@ module kg_lane_replica
     head.subc_early_q = sc11_early ? -wiped_q : wiped_q;
     head.subc_late_i = sc11_late ? -wiped_i : wiped_i;
     head.subc_late_q = sc11_late ? -wiped_q : wiped_q;
-    head.qmboc_i       = (sc61 ? -PRODUCT_W'(wiped_i) : PRODUCT_W'(wiped_i)) * PRODUCT_W'(QMBOC_WEIGHT_BOC61)
-                       + (sc11 ? -PRODUCT_W'(wiped_q) : PRODUCT_W'(wiped_q)) * PRODUCT_W'(QMBOC_WEIGHT_BOC11);
-    head.qmboc_q       = (sc61 ? -PRODUCT_W'(wiped_q) : PRODUCT_W'(wiped_q)) * PRODUCT_W'(QMBOC_WEIGHT_BOC61)
-                       - (sc11 ? -PRODUCT_W'(wiped_i) : PRODUCT_W'(wiped_i)) * PRODUCT_W'(QMBOC_WEIGHT_BOC11);
+    // The QMBOC products are weighed one stage down, behind the subcarrier sums
+    head.qmboc_i = '0;
+    head.qmboc_q = '0;
   end
 
   // Delay the record to meet the chips; the dump flags join one cycle in
@@ -160,12 +178,18 @@ module kg_lane_replica
   end
 
   always_ff @(posedge clk) begin
-    line[0] <= head;
+    line[0]     <= head;
+    boc11_sign  <= sc11;
+    boc61_sign  <= sc61;
+    boc_wiped_i <= wiped_i;
+    boc_wiped_q <= wiped_q;
     for (int d = 1; d <= DELAY; d++) begin
       line[d] <= line[d-1];
       if (d == 1) begin
-        line[d].last  <= in_last;
-        line[d].epoch <= in_epoch;
+        line[d].last    <= in_last;
+        line[d].epoch   <= in_epoch;
+        line[d].qmboc_i <= qmboc_i_of(boc61_sign, boc11_sign, boc_wiped_i, boc_wiped_q);
+        line[d].qmboc_q <= qmboc_q_of(boc61_sign, boc11_sign, boc_wiped_i, boc_wiped_q);
       end
     end
   end
@@ -173,8 +197,10 @@ module kg_lane_replica
   always_comb begin
     aligned = line[DELAY];
     if (DELAY == 0) begin
-      aligned.last  = in_last;
-      aligned.epoch = in_epoch;
+      aligned.last    = in_last;
+      aligned.epoch   = in_epoch;
+      aligned.qmboc_i = qmboc_i_of(boc61_sign, boc11_sign, boc_wiped_i, boc_wiped_q);
+      aligned.qmboc_q = qmboc_q_of(boc61_sign, boc11_sign, boc_wiped_i, boc_wiped_q);
     end
   end
 
