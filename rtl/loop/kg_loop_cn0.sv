@@ -52,7 +52,9 @@ module kg_loop_cn0
   logic signed [PROD_W-1:0] log_product;
   logic signed [PROD_W-1:0] cn0_wide;
   logic [WIDE_W-1:0] mean_times_ten;
-  logic [WIDE_W-1:0] deviation_times_root_ten;
+  logic [WIDE_W-1:0] deviation_triple;
+  logic [WIDE_W-1:0] deviation_fraction;
+  logic [WIDE_W-1:0] deviation_scaled;
 
   kg_loop_log2 #(
       .IN_W(STAT_W)
@@ -70,11 +72,9 @@ module kg_loop_cn0
 
   assign cn0_wide = (log_product >>> 10) + PROD_W'(long_dump ? OFFSET_LONG : OFFSET_SHORT);
 
-  // Scale by 10 and by 3.15625 for the switch to 10 ms dumps
+  // Scale by 10 for the switch to 10 ms dumps
   assign magnitude_times_ten = (WIDE_W'(magnitude) << 3) + (WIDE_W'(magnitude) << 1);
   assign mean_times_ten = (WIDE_W'(mean_next) << 3) + (WIDE_W'(mean_next) << 1);
-  assign deviation_times_root_ten = (WIDE_W'(deviation_next) << 1) + WIDE_W'(deviation_next) +
-      WIDE_W'(deviation_next >> 3) + WIDE_W'(deviation_next >> 5);
 
   always_ff @(posedge clk) begin
     // Compare with the running mean and with the previous dump
@@ -102,6 +102,17 @@ module kg_loop_cn0
       log_deviation <= log_deviation_comb;
     end
 
+    // Scale the deviation by 3.15625 over two steps, because the four-term sum and the limit miss the
+    // clock in one
+    if (step[6]) begin
+      deviation_triple   <= (WIDE_W'(deviation_next) << 1) + WIDE_W'(deviation_next);
+      deviation_fraction <= WIDE_W'(deviation_next >> 3) + WIDE_W'(deviation_next >> 5);
+    end
+
+    if (step[7]) begin
+      deviation_scaled <= deviation_triple + deviation_fraction;
+    end
+
     // Convert to decibels
     if (step[7]) begin
       log_product <= $signed({1'b0, log_mean} - {1'b0, log_deviation}) * DB_SCALE;
@@ -116,8 +127,7 @@ module kg_loop_cn0
         cn0 <= CN0_W'(cn0_wide);
       end
       mean_rescaled <= (mean_times_ten > WIDE_W'({STAT_W{1'b1}})) ? '1 : STAT_W'(mean_times_ten);
-      deviation_rescaled <= (deviation_times_root_ten > WIDE_W'({STAT_W{1'b1}})) ? '1 :
-          STAT_W'(deviation_times_root_ten);
+      deviation_rescaled <= (deviation_scaled > WIDE_W'({STAT_W{1'b1}})) ? '1 : STAT_W'(deviation_scaled);
       previous_rescaled <= (magnitude_times_ten > WIDE_W'({STAT_W{1'b1}})) ? '1 : STAT_W'(magnitude_times_ten);
     end
   end
