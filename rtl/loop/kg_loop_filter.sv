@@ -48,14 +48,18 @@ module kg_loop_filter
   localparam int AID_PART_W = 40;
   localparam int AID_SUM_W = 56;
   localparam int HALF_W = ACC_W / 2;
+  localparam int SPLIT_W = 12;
   localparam logic signed [ACC_W-1:0] RATE_HALF_LSB = ACC_W'(1) <<< (FREQ_FRAC_W - 1);
 
   // round(2^32 / 1540), carrier to chip rate
   localparam logic signed [AID_GAIN_W-1:0] AID_GAIN = 23'sd2788940;
+  localparam logic signed [AID_GAIN_W-1:0] AID_GAIN_UPPER = AID_GAIN >>> SPLIT_W;
+  localparam logic signed [AID_GAIN_W-1:0] AID_GAIN_LOWER = AID_GAIN & AID_GAIN_W'((1 << SPLIT_W) - 1);
 
   logic signed [PROD_W-1:0] pll_prop;
   logic signed [DISC_W+COEF_W+EPOCHS_W:0] pll_freq;
-  logic signed [DISC_W+COEF_W+2*EPOCHS_W:0] pll_accel;
+  logic signed [DISC_W+COEF_W+2*EPOCHS_W-SPLIT_W:0] pll_accel_upper;
+  logic signed [DISC_W+SPLIT_W:0] pll_accel_lower;
   logic signed [PROD_W-1:0] fll_freq;
   logic signed [PROD_W-1:0] fll_accel;
   logic signed [ACC_W-1:0] pll_freq_scaled;
@@ -64,7 +68,8 @@ module kg_loop_filter
   logic signed [ACC_W-1:0] accel_step;
   logic signed [ACC_W-1:0] freq_partial;
   logic signed [AID_PART_W-1:0] aid_high;
-  logic signed [AID_PART_W-1:0] aid_low;
+  logic signed [AID_PART_W-1:0] aid_low_upper;
+  logic signed [AID_PART_W-1:0] aid_low_lower;
   logic signed [CODE_RATE_W-1:0] aid;
   logic signed [PROD_W-1:0] dll_product;
   logic signed [ACC_W-1:0] fll_freq_wide;
@@ -81,20 +86,22 @@ module kg_loop_filter
 
   assign fll_freq_wide = ACC_W'(fll_freq);
   assign fll_accel_wide = ACC_W'(fll_accel);
-  assign aid_sum = (AID_SUM_W'(aid_high) <<< 16) + AID_SUM_W'(aid_low);
+  assign aid_sum = (AID_SUM_W'(aid_high) <<< 16) + (AID_SUM_W'(aid_low_upper) <<< SPLIT_W) + AID_SUM_W'(aid_low_lower);
   assign aid_rate = init ? init_carr_rate : carr_rate;
   assign accel_into_freq = acc_accel_next >>> ACCEL_SHIFT;
 
   assign prop_product = pll_prop;
   assign pll_freq_wide = ACC_W'(pll_freq);
-  assign pll_accel_wide = ACC_W'(pll_accel);
+  assign pll_accel_wide = (ACC_W'(pll_accel_upper) <<< SPLIT_W) + ACC_W'(pll_accel_lower);
 
   always_ff @(posedge clk) begin
-    // Multiply PLL error, with coefficients already scaled by the coherent epochs
+    // Multiply PLL error, with coefficients already scaled by the coherent epochs. The acceleration
+    // product is taken in two parts, because the full width misses the clock, and summed in the next step.
     if (step[3]) begin
-      pll_prop  <= pll_error * $signed({1'b0, cfg.pll_k1});
-      pll_freq  <= pll_error * $signed({1'b0, freq_coef});
-      pll_accel <= pll_error * $signed({1'b0, accel_coef});
+      pll_prop        <= pll_error * $signed({1'b0, cfg.pll_k1});
+      pll_freq        <= pll_error * $signed({1'b0, freq_coef});
+      pll_accel_upper <= pll_error * $signed({1'b0, accel_coef[COEF_W+2*EPOCHS_W-1:SPLIT_W]});
+      pll_accel_lower <= pll_error * $signed({1'b0, accel_coef[SPLIT_W-1:0]});
     end
 
     // Multiply FLL error and scale the PLL terms to 10 ms dumps
@@ -153,10 +160,11 @@ module kg_loop_filter
       if (hold) carr_rate <= held_rate;
     end
 
-    // Carrier aiding in two halves
+    // Carrier aiding in two halves, the low half by two parts of the gain
     if (step[11]) begin
-      aid_high <= AID_PART_W'($signed(aid_rate[31:16])) * AID_GAIN;
-      aid_low  <= AID_PART_W'($signed({1'b0, aid_rate[15:0]})) * AID_GAIN;
+      aid_high      <= AID_PART_W'($signed(aid_rate[31:16])) * AID_GAIN;
+      aid_low_upper <= AID_PART_W'($signed({1'b0, aid_rate[15:0]})) * AID_GAIN_UPPER;
+      aid_low_lower <= AID_PART_W'($signed({1'b0, aid_rate[15:0]})) * AID_GAIN_LOWER;
     end
 
     if (step[12]) begin
