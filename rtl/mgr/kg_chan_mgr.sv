@@ -421,7 +421,8 @@ module kg_chan_mgr
   logic s1_reacq;
   logic s1_no_channel;
   gen_t s1_expect_gen;
-  sample_n_t s1_now;
+  sample_n_t s1_move_ahead;
+  logic s1_move_after_port;
   sample_n_t s1_port;
   sample_n_t s1_start_accept;
   sample_n_t s1_base;
@@ -467,8 +468,12 @@ module kg_chan_mgr
     s1_reacq <= s0_reacq;
     s1_no_channel <= s0_no_channel;
     s1_expect_gen <= s0_expect_gen;
-    s1_now <= s0_now;
     s1_port <= s0_port;
+
+    // Measure how far a move lies ahead a stage early, because the check after the subtraction
+    // misses the clock
+    s1_move_ahead <= s0_cmd.move_sample - s0_now;
+    s1_move_after_port <= s0_port_late ? (s0_cmd.move_sample > sched_free) : (s0_cmd.move_sample > s0_earliest);
     s1_start_accept <= s0_start_accept;
     s1_lane <= s0_lane;
     s1_lead <= s0_lead;
@@ -528,7 +533,6 @@ module kg_chan_mgr
     logic [SAMPLE_N_W-DELTA_W-1:0] delta_high;
     logic high_zero;
     logic high_ones;
-    sample_n_t ahead;
     delta_low = {1'b0, s1_base[DELTA_W-1:0]} - {1'b0, s1_ref_early[DELTA_W-1:0]};
     delta_high = s1_base[SAMPLE_N_W-1:DELTA_W] - s1_ref_early[SAMPLE_N_W-1:DELTA_W];
     if (delta_low[DELTA_W]) begin
@@ -538,7 +542,6 @@ module kg_chan_mgr
       high_zero = (delta_high == '0);
       high_ones = (delta_high == '1);
     end
-    ahead = s1_cmd.move_sample - s1_now;
     s2_cmd <= s1_cmd;
     s2_source <= s1_source;
     s2_reacq <= s1_reacq;
@@ -548,8 +551,8 @@ module kg_chan_mgr
     s2_delta <= {delta_high[0] ^ delta_low[DELTA_W], delta_low[DELTA_W-1:0]};
     s2_delta_ok <= high_zero || (high_ones && (delta_low[DELTA_W-1:0] != '0));
     s2_ref_ok <= (s1_cmd.ref_chip < CHIP_IDX_W'(PRIMARY_LEN)) && (s1_cmd.ref_sec_idx < SEC_IDX_W'(SECONDARY_LEN));
-    s2_move_ok <= (ahead[SAMPLE_N_W-1:MOVE_AHEAD_W] == '0) && (ahead >= SAMPLE_N_W'(MOVE_MIN_AHEAD)) &&
-        (s1_cmd.move_sample > s1_port);
+    s2_move_ok <= (s1_move_ahead[SAMPLE_N_W-1:MOVE_AHEAD_W] == '0) &&
+        (s1_move_ahead >= SAMPLE_N_W'(MOVE_MIN_AHEAD)) && s1_move_after_port;
   end
 
   // Decide against the channel state
