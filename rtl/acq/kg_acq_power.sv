@@ -24,11 +24,16 @@ module kg_acq_power
 
   localparam int SQUARE_W = 2 * DATA_W;
   localparam int SUM_W = SQUARE_W + 1;
+  localparam int LOW_W = SQUARE_W / 2;
+  localparam int HIGH_W = SQUARE_W - LOW_W;
   localparam int STEPS = 3;
   localparam logic [ACQ_POWER_W-1:0] POWER_MAX = '1;
 
   logic [SQUARE_W-1:0] square_re;
   logic [SQUARE_W-1:0] square_im;
+  logic [LOW_W:0] magnitude_low;
+  logic [HIGH_W-1:0] square_re_high;
+  logic [HIGH_W-1:0] square_im_high;
   logic [SUM_W-1:0] magnitude;
   logic [SUM_W-1:0] shifted;
   logic [ACQ_POWER_W-1:0] power;
@@ -46,10 +51,18 @@ module kg_acq_power
     square_im <= SQUARE_W'(SQUARE_W'(in_im) * SQUARE_W'(in_im));
   end
 
-  // Add the rails
+  // Add the rails, the low halves first and the high halves with the shift, because one wide add
+  // after the squares misses the clock
   always_ff @(posedge clk) begin
-    magnitude <= SUM_W'(square_re) + SUM_W'(square_im);
+    magnitude_low  <= (LOW_W + 1)'(square_re[LOW_W-1:0]) + (LOW_W + 1)'(square_im[LOW_W-1:0]);
+    square_re_high <= square_re[SQUARE_W-1:LOW_W];
+    square_im_high <= square_im[SQUARE_W-1:LOW_W];
   end
+
+  assign magnitude = {
+    (HIGH_W + 1)'(square_re_high) + (HIGH_W + 1)'(square_im_high) + (HIGH_W + 1)'(magnitude_low[LOW_W]),
+    magnitude_low[LOW_W-1:0]
+  };
 
   // Scale by the job shift and saturate
   assign shifted = magnitude >> shift;
