@@ -67,7 +67,8 @@ module kg_loop_filter
   logic signed [ACC_W-1:0] freq_step;
   logic signed [ACC_W-1:0] accel_step;
   logic signed [ACC_W-1:0] freq_partial;
-  logic signed [AID_PART_W-1:0] aid_high;
+  logic signed [AID_PART_W-1:0] aid_high_upper;
+  logic signed [AID_PART_W-1:0] aid_high_lower;
   logic signed [AID_PART_W-1:0] aid_low_upper;
   logic signed [AID_PART_W-1:0] aid_low_lower;
   logic signed [CODE_RATE_W-1:0] aid;
@@ -86,7 +87,8 @@ module kg_loop_filter
 
   assign fll_freq_wide = ACC_W'(fll_freq);
   assign fll_accel_wide = ACC_W'(fll_accel);
-  assign aid_sum = (AID_SUM_W'(aid_high) <<< 16) + (AID_SUM_W'(aid_low_upper) <<< SPLIT_W) + AID_SUM_W'(aid_low_lower);
+  assign aid_sum = (AID_SUM_W'(aid_high_upper) <<< (16 + SPLIT_W)) + (AID_SUM_W'(aid_high_lower) <<< 16) +
+      (AID_SUM_W'(aid_low_upper) <<< SPLIT_W) + AID_SUM_W'(aid_low_lower);
   assign aid_rate = init ? init_carr_rate : carr_rate;
   assign accel_into_freq = acc_accel_next >>> ACCEL_SHIFT;
 
@@ -160,11 +162,12 @@ module kg_loop_filter
       if (hold) carr_rate <= held_rate;
     end
 
-    // Carrier aiding in two halves, the low half by two parts of the gain
+    // Carrier aiding in two halves, each by two parts of the gain
     if (step[11]) begin
-      aid_high      <= AID_PART_W'($signed(aid_rate[31:16])) * AID_GAIN;
-      aid_low_upper <= AID_PART_W'($signed({1'b0, aid_rate[15:0]})) * AID_GAIN_UPPER;
-      aid_low_lower <= AID_PART_W'($signed({1'b0, aid_rate[15:0]})) * AID_GAIN_LOWER;
+      aid_high_upper <= AID_PART_W'($signed(aid_rate[31:16])) * AID_GAIN_UPPER;
+      aid_high_lower <= AID_PART_W'($signed(aid_rate[31:16])) * AID_GAIN_LOWER;
+      aid_low_upper  <= AID_PART_W'($signed({1'b0, aid_rate[15:0]})) * AID_GAIN_UPPER;
+      aid_low_lower  <= AID_PART_W'($signed({1'b0, aid_rate[15:0]})) * AID_GAIN_LOWER;
     end
 
     if (step[12]) begin
