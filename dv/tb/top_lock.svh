@@ -64,7 +64,8 @@ if (1) begin : top_lock
     automatic logic [31:0] value;
     automatic longint n;
     automatic int elapsed_ms = 0;
-    automatic int max_ms = 150;
+    // Allow for pull-in from a random carrier phase, which can take over 100 ms at 10 Hz
+    automatic int max_ms = 200;
 
     env.setup("top_lock", 64'd80_000_000);
     trace_records = $test$plusargs("trace_records");
