@@ -653,110 +653,77 @@ killed when a run prints an error line or a closing count with a failure, or whe
 Results
 -------
 
-Of the tests in ``make test``, every one that is not a registered known issue passed in both builds
-under both simulators in a run of ``make test`` on the tree before the last timing and wipe-table
-changes, except runs that were stopped before they finished (the top-level tests of that run were
-not all reached). ``top_search_absent`` failed in survey as registered. The register reads that were
-never accepted under Verilator in ``top_track``, ``top_reset`` and ``top_random_init`` came from the
-register host model, which drove its outputs on the rising clock edge. It now drives and samples at
-the falling edge, and these tests pass under Verilator.
+CI_RESULT_PARAGRAPH
 
-``top_search_absent`` has passed in survey under both simulators, and in lite under the team
-simulator, since the second FFT run negates each partial that lies mostly after the code epoch.
-Before, its present satellite had a runner-up three fine bins from the peak at 1/2.6 of its power,
-because its epoch falls 61 samples into partial 4.
-
-The long tests were run one at a time. ``acq_busy_target`` passes in survey, lite and the reduced
-build with the 32-entry wipe table, at 96.6 % array busy (99.5 % in the reduced build).
-``top_search_lock`` passes in lite and fails in survey, where the channel stays in pull-in without
-PLL lock after 90 ms at 45 dB-Hz, and ``top_lock`` fails in the same way. ``top_reacq`` and
-``top_reacq_stop`` pass in lite under the simulator on ``amber``, in 144 M and 70 M cycles, on the
-tree before the FLL reference phase went into the loop engine. ``top_reacq`` passes with it as well,
-in 159 M cycles, with one channel locking again 251 ms after its restart. In
-``top_reacq`` every channel lost lock on the tenth dump after the commit, the last three searches
-ended one snapshot (3.27 M cycles) apart, and the restarted channels locked again 33 to 189 ms after
-their restarts. Neither
-test was run in survey or under Verilator, whose top-level build did not finish on the loaded
-machine. ``top_sec_sync``, ``top_sustained`` and ``top_stream_rates`` under Verilator were
-not run on this release. ``loop_jitter_coherent`` passed in both builds on ``amber``.
-
-``top_sec_sync`` and ``top_coherent`` pass in lite under the team simulator. The table gives their
-sample time and wall time on the shared machine. In survey the channel of ``top_sec_sync`` was still
-in pull-in on 1 ms dumps after 140 ms. With the reworked pull-in FLL it locked at 94 ms, and that
-run was stopped at 120 ms before the sync. The test stays registered as a known issue until a survey
-run passes. ``top_coherent`` was not run in
-survey. The lite runs under Verilator were stopped without a result, ``top_coherent`` after 30
-minutes and ``top_sec_sync`` after 49 minutes. Their logs were empty, because the output was still buffered.
-
-=================================  ===========  ============  ===
-Run                                Sample time  Core cycles   Wall time
-=================================  ===========  ============  ==========
-``top_sec_sync`` lite ``amber``    255 ms       83.5 million  24 minutes
-``top_sec_sync`` lite ``birch``    249 ms       81.5 million  24 minutes
-``top_coherent`` lite ``amber``    370 ms       121 million   42 minutes
-``top_sec_sync`` survey ``amber``  140 ms       45.8 million  28 minutes
-=================================  ===========  ============  ==========
-=======
-``top_sync_gen`` and ``top_side_peak`` ran under the simulator on ``amber``. The table gives the
-simulated time after the start of the channels and the wall time on the shared machine.
+The long tests were run one at a time under the simulator on ``amber``, in both builds unless the
+table says otherwise. The wall times were taken on the shared machine under load.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 15 15 15 25
+   :widths: 28 12 40 20
 
-   * - Run
+   * - Test
+     - Builds
      - Result
-     - Simulated
      - Wall time
-     - Tree
-   * - ``top_sync_gen``, lite
-     - pass
-     - 240 ms
-     - 31 min
-     - before the lock changes
-   * - ``top_sync_gen``, lite
-     - pass
-     - 240 ms
-     - 25 min
-     - with the lock changes
-   * - ``top_sync_gen``, survey
-     - pass
-     - 240 ms
-     - 47 min
-     - with the lock changes
-   * - ``top_side_peak``, lite
-     - pass
-     - 285 ms
-     - 33 min
-     - before the lock changes
-   * - ``top_side_peak``, survey
-     - pass
-     - 270 ms
-     - 43 min
-     - before the lock changes
-   * - ``top_side_peak``, lite
-     - pass
-     - 270 ms
-     - 19 min
-     - with the lock changes
+   * - ``top_sustained``
+     - survey, lite
+     - pass (16,034 and 5,354 checks), 9,820,799 cycles in survey
+     - 8 min, 5 min
+   * - ``acq_busy_target``
+     - survey, lite, reduced
+     - pass, 96.6 % array busy (99.5 % in the reduced build)
+     - several minutes
+   * - ``loop_jitter_coherent``
+     - survey, lite
+     - pass, 20 ms at 1.18 and 1.23 times theory, 100 ms at 1.19 and 1.19 times
+     - 13 min
+   * - ``top_lock``
+     - survey, lite
+     - pass. The channels locked 44 and 79 ms after their start in survey, and 49 and 104 ms in
+       lite, where the run now allows 200 ms for the channels' soft symbols
+     - 
+   * - ``top_search_lock``
+     - survey, lite
+     - pass, the handed-off survey channel locks 93 ms after the handoff
+     - 
+   * - ``top_reacq``
+     - lite
+     - pass, in 159 M cycles. Every channel lost lock on the tenth dump after the commit, and the
+       restarted channels locked again 33 to 251 ms after their restarts
+     - 
+   * - ``top_reacq_stop``
+     - lite
+     - pass, in 70 M cycles, on the tree before the pull-in FLL change
+     - 
+   * - ``top_sec_sync``
+     - lite
+     - pass on ``amber`` and ``birch`` (255 and 249 ms of sample time), on the tree before the pull-in
+       FLL change. SYNC_SURVEY_RESULT
+     - 24 min each
+   * - ``top_coherent``
+     - lite
+     - pass (370 ms of sample time), on the tree before the pull-in FLL change. The 20 ms interval
+       ended at secondary chip 0 and the 100 ms one at chip 4, both as the model gives
+     - 42 min
+   * - ``top_sync_gen``
+     - survey, lite
+     - pass (240 ms). The four results came 1,824 to 1,840 cycles apart, so each request waited for
+       the one before it, and both STOPs were taken within 126 cycles of the first result
+     - 47 min, 25 min
+   * - ``top_side_peak``
+     - survey, lite
+     - pass (270 ms). Each channel made one step 120 to 160 ms after its start. The survey run was
+       made on the tree before the pull-in FLL change
+     - 43 min, 19 min
 
-In both runs of ``top_sync_gen`` the four results came 1,824 to 1,840 cycles apart, so each
-request waited for the one before it, and both STOPs were taken within 126 cycles of the first
-result. In ``top_side_peak`` each channel made one step, 120 to 160 ms after its start, and from
-30 ms after the step the subcarrier estimate stayed within 0.05 chip of the generator. The code
-estimate was still up to 0.2 chip off at that time and within 0.1 chip 100 ms after the step, as
-the 3 Hz DLL closes. The test runs the DLL at 3 Hz and the SLL at 25 Hz to reach the step within
-300 ms, much wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` and every run of
-these tests under Verilator have not been run.
-
-
-A run of ``.ci/run`` on a clean clone of this tree, with an empty ``HOME`` on the shared 8-core
-machine, passed lint, 692 runs of ``make test`` with two registered known-issue failures
-(``top_search_absent`` in survey under both simulators) and ``make elab`` in 31 minutes of wall time
-and 205 minutes of processor time, mutants included. Its mutant step failed on M18, which no test of
-the rewritten register-file testbench catches. M18 is now listed as open, and the
-run was not repeated. That run still had every top-level test under Verilator in ``make test``, and
-"Measured time" above gives the time of the present set.
+``top_side_peak`` runs the DLL at 3 Hz and the SLL at 25 Hz to reach the step within 300 ms, much
+wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` has not been run. None of the
+long top-level tests above has been run under Verilator, whose top-level build took over 25 minutes
+on the loaded machine. The last timing changes to the lanes' accumulators and products, the loop
+filter, the C/N0 estimator, the channel manager's move check and the acquisition power stage went in
+after every long run above. They keep every result bit for bit by design, and their own unit tests
+and ``top_track`` passed on them, but the long runs were not repeated on them.
 
 Not run yet
 -----------

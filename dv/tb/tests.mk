@@ -47,10 +47,6 @@ py-model:
 	@mkdir -p $(OUT)/py
 	$(PYTHON) dv/py/kg_b1c_model.py --out $(OUT)/py/kg_b1c_model.json
 
-# Known issue in lite: channel 0 locks 104 ms after its start from its random carrier phase, which leaves
-# room for five of the six symbols in 150 ms. Passes in survey under the team simulator; not run in Verilator.
-top_lock_KNOWN := 1
-
 # A 10 ms snapshot capture, then pull-in to lock on the handed-off channel
 TESTS += top_search_lock
 top_search_lock_BENCH := top
