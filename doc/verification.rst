@@ -668,8 +668,9 @@ table says otherwise. The wall times were taken on the shared machine under load
      - Wall time
    * - ``top_sustained``
      - survey, lite
-     - pass (16,034 and 5,354 checks), 9,820,799 cycles in survey
-     - 8 min, 5 min
+     - pass (16,034 and 5,354 checks), 9,820,799 cycles in survey, on the tree with the last timing
+       changes
+     - 5 min, 3 min
    * - ``acq_busy_target``
      - survey, lite, reduced
      - pass, 96.6 % array busy (99.5 % in the reduced build)
@@ -699,7 +700,9 @@ table says otherwise. The wall times were taken on the shared machine under load
    * - ``top_sec_sync``
      - lite
      - pass on ``amber`` and ``birch`` (255 and 249 ms of sample time), on the tree before the pull-in
-       FLL change. SYNC_SURVEY_RESULT
+       FLL change. In survey (315 ms of sample time, 55 min) the first record after the sync gives
+       secondary index 100 and chip 1 where the generator gives 101 and 0, a result one chip off,
+       and the test fails as a registered known issue
      - 24 min each
    * - ``top_coherent``
      - lite
@@ -722,7 +725,7 @@ wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` has not be
 long top-level tests above has been run under Verilator, whose top-level build took over 25 minutes
 on the loaded machine. The last timing changes to the lanes' accumulators and products, the loop
 filter, the C/N0 estimator, the channel manager's move check and the acquisition power stage went in
-after every long run above. They keep every result bit for bit by design, and their own unit tests
+after every long run above except ``top_sustained``. They keep every result bit for bit by design, and their own unit tests
 and ``top_track`` passed on them, but the long runs were not repeated on them.
 
 Not run yet

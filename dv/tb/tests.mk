@@ -93,7 +93,7 @@ TESTS += top_sec_sync
 top_sec_sync_BENCH := top
 top_sec_sync_SEEDS := amber
 top_sec_sync_LONG := 1
-# Known issue in survey: no lock in 140 ms before the reworked pull-in FLL, and lock at 94 ms after it (run not finished)
+# Known issue in survey: the first record after the sync is one secondary chip off the generator (100 against 101)
 top_sec_sync_KNOWN := 1
 
 # Sync, then 20 ms and 100 ms pilot sums across the wrap of the secondary code
