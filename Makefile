@@ -17,9 +17,9 @@ test_builds = $(or $($(1)_BUILDS),$($($(1)_BENCH)_BUILDS))
 # Name the runs of test $(1) on seeds $(2) in the builds that function $(3) gives each simulator
 runs_in = $(foreach m,$(SIMULATORS),$(foreach b,$(call $(3),$(1),$(m)),$(foreach s,$(2),$(1).$(b).$(s).$(m))))
 
-# A test may limit the builds that a simulator runs in CI (<test>_CI_BUILDS_<simulator>, none for no
-# build); the others go to test-long
-ci_builds = $(filter $(call test_builds,$(1)),$(or $($(1)_CI_BUILDS_$(2)),$(call test_builds,$(1))))
+# A test or its testbench may limit the builds that a simulator runs in CI (<test>_CI_BUILDS_<simulator>,
+# <bench>_CI_BUILDS_<simulator>, none for no build); the others go to test-long
+ci_builds = $(filter $(call test_builds,$(1)),$(or $($(1)_CI_BUILDS_$(2)),$($($(1)_BENCH)_CI_BUILDS_$(2)),$(call test_builds,$(1))))
 rest_builds = $(filter-out $(call ci_builds,$(1),$(2)),$(call test_builds,$(1)))
 run_names = $(call runs_in,$(1),$(2),test_builds)
 ci_run_names = $(call runs_in,$(1),$(2),ci_builds)
@@ -60,7 +60,7 @@ ci:
 	@+$(call timed_step,mutants)
 
 list-tests:
-	@$(foreach t,$(TESTS),echo "$(t) bench=$($(t)_BENCH) builds=$(call test_builds,$(t)) seeds=$($(t)_SEEDS)$(if $($(t)_LONG_SEEDS), long-seeds=$($(t)_LONG_SEEDS))$(foreach m,$(SIMULATORS),$(if $($(t)_CI_BUILDS_$(m)), ci-builds-$(m)=$(or $(call ci_builds,$(t),$(m)),none)))$(if $($(t)_LONG), long)$(if $($(t)_KNOWN), known-issue)";)
+	@$(foreach t,$(TESTS),echo "$(t) bench=$($(t)_BENCH) builds=$(call test_builds,$(t)) seeds=$($(t)_SEEDS)$(if $($(t)_LONG_SEEDS), long-seeds=$($(t)_LONG_SEEDS))$(foreach m,$(SIMULATORS),$(if $(or $($(t)_CI_BUILDS_$(m)),$($($(t)_BENCH)_CI_BUILDS_$(m))), ci-builds-$(m)=$(or $(call ci_builds,$(t),$(m)),none)))$(if $($(t)_LONG), long)$(if $($(t)_KNOWN), known-issue)";)
 
 # Build each testbench once per build and simulator
 benches: $(addprefix $(OUT)/bench/,$(addsuffix /status,$(ALL_BENCHES)))

@@ -3,6 +3,9 @@ top_FILES := dv/tb/top.f
 top_TOP := tb_top
 top_BUILDS := survey lite
 top_RANDOM_INIT := kg_tb_dut
+# Verilator runs the top level in lite only in make test, and in survey in make test-long, because its
+# survey build and runs take about a fifth of the CI's processor time
+top_CI_BUILDS_verilator := lite
 
 TESTS += top_smoke
 top_smoke_BENCH := top
