@@ -493,10 +493,14 @@ takes seconds, and their Verilator runs are left to ``make test-long``:
    * - ``top_raw``
      - survey, lite
      - 50 to 90 s a run, on two seeds
+   * - Every other top-level test
+     - survey
+     - The survey top takes 21 minutes of processor time to build and its runs 12 minutes, a fifth of
+       the CI's processor time
 
 Under Verilator, ``make test`` keeps the top-level tests that have found faults that only Verilator
-showed (``top_track``, ``top_reset`` and ``top_random_init``) in both builds on both seeds, together
-with the short top-level tests. The run times in the table are wall seconds from a full run on a
+showed (``top_track``, ``top_reset`` and ``top_random_init``) on both seeds, together with the short
+top-level tests, in lite. The run times in the table are wall seconds from a full run on a
 loaded 8-core machine.
 
 Every testbench build and every run writes its wall and processor seconds to ``time.txt`` beside its
@@ -539,60 +543,40 @@ core.
 Measured time
 -------------
 
-``make ci`` keeps both cores of a 2-core machine busy until its last few runs, so its wall time there
-is about half of its processor time. The processor times below were taken on the team's 8-core
-machine, shared with other work at a load average of 18 to 26, from the seconds that every build and
-run printed. Where a figure is scaled, it comes from the wall times of the last full run on the same
-machine, multiplied by the ratio of processor time to that wall time of the builds or runs that were
-measured.
+``make ci`` keeps every core busy until its last few runs, so on a machine of its own its wall time
+is about its processor time divided by the number of cores. Every build and run prints its wall and
+processor seconds, and ``make test`` adds them up.
+
+The last run of ``.ci/run`` on a clean clone with an empty ``HOME``, with six jobs on the shared 8-core
+machine, passed in 1,657 s of wall time. The table gives its steps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 16 38
+   :widths: 40 20 40
 
    * - Step
      - Processor time
-     - Source
+     - Wall time, and what ran
    * - ``make lint``
      - 0.3 min
-     - measured
-   * - Verilator builds of the top level, survey and lite
-     - 15.2 and 13.1 min
-     - measured
-   * - Verilator builds of the 28 unit testbenches
-     - about 33 min
-     - 22 measured (29.3 min), the others scaled by 1.4
-   * - ``make test`` runs under Verilator (301 runs)
-     - about 41 min
-     - 182 measured (28.1 min), the others scaled by 1.06
-   * - ``make test`` runs in the simulator (359 runs)
-     - about 35 min
-     - 211 measured on the simulator's default threads, the others scaled by 1.7, and all of them
-       by 0.79 for one thread (``top_track`` took 42 s of processor time on one thread and 53 s on
-       the default)
+     - 20 s
+   * - ``make test``
+     - 167 min
+     - 26 min. 678 runs, all passed (91.6 min of processor time), and the testbench builds
+       (73.8 min, of which 20.9 and 18.0 min are the Verilator builds of the survey and lite tops)
    * - ``make elab``
-     - 2.5 s
-     - measured
-   * - ``make mutants`` (40 rows, two at a time)
-     - 6.4 min
-     - measured, 5.8 min of wall time
-   * - Total
-     - about 144 min
-     -
+     - 0.03 min
+     - 2 s
+   * - ``make mutants``
+     - 6.1 min
+     - 66 s, every row killed but the two that are waived
 
-On a 2-core machine of its own, ``.ci/run`` should therefore take about 72 minutes. Before the
-Verilator runs were moved to ``make test-long``, the same steps took 204 minutes of processor time in
-a run with eight jobs on the 8-core machine (31 minutes of wall time), at least 102 minutes on two
-cores.
-
-A run of ``.ci/run`` on a clean clone with an empty ``HOME``, held to two of the machine's eight
-cores with ``taskset`` (``CI_JOBS=2``), was stopped after 117 minutes, before its end. It had passed
-lint, built 24 Verilator testbenches and finished 393 of its 671 runs. All of them passed except
-``top_search_absent`` in survey in the simulator, a registered known issue. Other work on the machine
-left it less than one core, so its wall time does not measure a 2-core machine of its own. That run
-was made before the simulator ran on one thread, before the mutant runner stopped at the first kill
-and before the acquisition back end left ``make test`` under Verilator, and its processor times are
-part of the table above.
+After that run, the survey top left ``make test`` under Verilator (``top_CI_BUILDS_verilator``). This
+takes out 17 runs of 12.0 min and the 20.9 min build, so ``make ci`` now needs about 141 min of
+processor time, about 71 min of wall time on a 2-core machine of its own. This figure is computed
+from the run above and was not measured on two cores. A run held to two of the shared machine's
+cores with ``taskset`` was stopped unfinished after 117 minutes, because other work left it less
+than one core.
 
 Mutants
 -------
@@ -653,7 +637,10 @@ killed when a run prints an error line or a closing count with a failure, or whe
 Results
 -------
 
-CI_RESULT_PARAGRAPH
+Every run of ``make test`` passed in the last run of ``.ci/run`` (see "Measured time"), with no
+registered known issue failing. After it, ``make test`` was run again on the same testbenches with
+the survey top left out under Verilator. It passed all 661 runs with none failing, in 81.2 minutes of processor time for the runs and
+52.9 minutes for the testbench builds that it used, which the run before had made.
 
 The long tests were run one at a time under the simulator on ``amber``, in both builds unless the
 table says otherwise. The wall times were taken on the shared machine under load.
