@@ -127,25 +127,25 @@ module kg_mgr_jobs
 
   assign take = acq_jobs.valid && acq_jobs.ready;
 
-  always_ff @(posedge clk) begin
-    case (noncoh_count)
-      3'd0, 3'd1: capture_need <= SAMPLE_N_W'(SNAPSHOT_SPAN + CAPTURE_MARGIN);
-      3'd2: capture_need <= SAMPLE_N_W'(2 * SNAPSHOT_SPAN + CAPTURE_MARGIN);
-      3'd3: capture_need <= SAMPLE_N_W'(3 * SNAPSHOT_SPAN + CAPTURE_MARGIN);
-      default: capture_need <= SAMPLE_N_W'(4 * SNAPSHOT_SPAN + CAPTURE_MARGIN);
+  // Span of a job's snapshots, one to four
+  function automatic sample_n_t snapshots_span(input logic [2:0] count);
+    case (count)
+      3'd0, 3'd1: return SAMPLE_N_W'(SNAPSHOT_SPAN);
+      3'd2: return SAMPLE_N_W'(2 * SNAPSHOT_SPAN);
+      3'd3: return SAMPLE_N_W'(3 * SNAPSHOT_SPAN);
+      default: return SAMPLE_N_W'(4 * SNAPSHOT_SPAN);
     endcase
+  endfunction
+
+  always_ff @(posedge clk) begin
+    capture_need <= snapshots_span(noncoh_count) + SAMPLE_N_W'(CAPTURE_MARGIN);
   end
 
   // Find the latest freeze of a taken job
   always_ff @(posedge clk) begin
     if (take) begin
       take_base <= (out_job.antenna == capture_antenna) ? capture_start : sample_n;
-      case (out_job.noncoh_count)
-        3'd0, 3'd1: take_span <= SAMPLE_N_W'(SNAPSHOT_SPAN);
-        3'd2: take_span <= SAMPLE_N_W'(2 * SNAPSHOT_SPAN);
-        3'd3: take_span <= SAMPLE_N_W'(3 * SNAPSHOT_SPAN);
-        default: take_span <= SAMPLE_N_W'(4 * SNAPSHOT_SPAN);
-      endcase
+      take_span <= snapshots_span(out_job.noncoh_count);
     end
     take_end <= take_base + take_span;
   end
