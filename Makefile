@@ -42,7 +42,7 @@ ALL_BENCHES := $(foreach b,$(BENCHES),$(call bench_names,$(b)))
 BENCH_SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.v' -o -name '*.f' -o -name '*.c' \)) \
   $(BUILD_BENCH)
 
-.PHONY: all ci lint benches test test-long elab mutants synth clean list-tests
+.PHONY: all ci lint benches test test-long elab mutants formal synth clean list-tests
 PYTHON ?= /usr/bin/python3
 export PYTHON
 
@@ -58,6 +58,7 @@ ci:
 	@+$(call timed_step,test)
 	@+$(call timed_step,elab)
 	@+$(call timed_step,mutants)
+	@+$(call timed_step,formal)
 
 list-tests:
 	@$(foreach t,$(TESTS),echo "$(t) bench=$($(t)_BENCH) builds=$(call test_builds,$(t)) seeds=$($(t)_SEEDS)$(if $($(t)_LONG_SEEDS), long-seeds=$($(t)_LONG_SEEDS))$(foreach m,$(SIMULATORS),$(if $(or $($(t)_CI_BUILDS_$(m)),$($($(t)_BENCH)_CI_BUILDS_$(m))), ci-builds-$(m)=$(or $(call ci_builds,$(t),$(m)),none)))$(if $($(t)_LONG), long)$(if $($(t)_KNOWN), known-issue)";)
@@ -149,6 +150,10 @@ lint:
 MUTANT_UNITS := meas dma frontend codegen mgr regfile lane loop acq sync timing
 mutants:
 	@bash dv/mutants/run.sh $(MUTANT_UNITS)
+
+# Formal proofs at small sizes
+formal:
+	@bash formal/run.sh build/formal
 
 # Structural checks by synthesis
 elab:

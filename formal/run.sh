@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# Run every formal proof, one at a time
+set -u
+
+out=${1:-build/formal}
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+summary=$out/summary.txt
+: > "$summary"
+passed=0
+failed=0
+
+# Fail when the prover is missing, since a proof that cannot run is no pass
+for tool in sby yosys yosys-abc; do
+  command -v "$tool" > /dev/null || { echo "formal: $tool not found"; exit 1; }
+done
+
+# Keep the prover's scratch files on a short path, because it hangs on a long one
+export TMPDIR=/tmp
+
+cd "$(dirname "$0")"
+for file in *.sby; do
+  name=${file%.sby}
+  mode=$(awk '$1 == "mode" { print $2 }' "$file")
+  tasks=$(sby --dumptasks "$file")
+  for task in $tasks; do
+    proof=${name}_$task
+    depth=$(awk -v task="$task" '$1 == task":" && $2 == "depth" { print $3 } $1 == "depth" { print $2 }' "$file" | tail -n 1)
+    if [ "$mode" = "prove" ]; then kind=unbounded; else kind="depth $depth"; fi
+    echo "formal $proof: running ($kind)"
+    start=$(date +%s.%N)
+    sby -f "$file" -d "$out/$proof" "$task" > "$out/$proof.log" 2>&1
+    seconds=$(echo "$start $(date +%s.%N)" | awk '{ printf "%.1f", $2 - $1 }')
+    result=$(awk '{ print $1; exit }' "$out/$proof/status" 2> /dev/null)
+    result=${result:-MISSING}
+    if [ "$result" = PASS ]; then
+      passed=$((passed + 1))
+    else
+      failed=$((failed + 1))
+      grep -h "failed assertion\|ERROR" "$out/$proof.log" | head -n 5
+    fi
+    printf '%-28s %-12s %-8s %6s s\n' "$proof" "$kind" "$result" "$seconds" | tee -a "$summary"
+  done
+done
+
+echo "formal: $passed passed, $failed failed"
+test "$failed" -eq 0 -a "$passed" -gt 0
