@@ -9,6 +9,7 @@ module kg_sync_fifo_chk #(
     input logic               rst_n,
     input logic               push_valid,
     input logic               push_ready,
+    input logic [  WIDTH-1:0] push_data,
     input logic               pop_valid,
     input logic               pop_ready,
     input logic [  WIDTH-1:0] pop_data,
@@ -37,6 +38,32 @@ module kg_sync_fifo_chk #(
       pop_valid && !pop_ready |=> !rst_n || (pop_valid && $stable(
       pop_data
   )));
+
+  // Follow the next entry pushed while none is followed
+  logic               watch_armed;
+  logic [  WIDTH-1:0] watch_data;
+  logic [LEVEL_W-1:0] watch_ahead;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_armed <= 1'b0;
+    end else if (!watch_armed && push_valid && push_ready) begin
+      watch_armed <= 1'b1;
+      watch_data  <= push_data;
+      watch_ahead <= level - LEVEL_W'(pop_valid && pop_ready);
+    end else if (watch_armed && pop_valid && pop_ready) begin
+      if (watch_ahead == '0) watch_armed <= 1'b0;
+      else watch_ahead <= watch_ahead - 1'b1;
+    end
+  end
+
+  // Keep the followed entry until its turn, then pop it unchanged
+  a_watch_held :
+  assert property (@(posedge clk) disable iff (!rst_n) watch_armed |-> watch_ahead < level);
+
+  a_watch_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watch_armed && watch_ahead == '0 |-> pop_valid && pop_data == watch_data);
 
   // Refuse push when full
   a_full_refuses :
