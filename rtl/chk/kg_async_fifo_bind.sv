@@ -1,6 +1,7 @@
 // Asynchronous FIFO checker bind
 
 bind kg_async_fifo kg_async_fifo_chk #(
+    .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_async_fifo_chk (
     .wr_clk             (wr_clk),
@@ -11,6 +12,8 @@ bind kg_async_fifo kg_async_fifo_chk #(
     .wr_peer_acknowledge(wr_peer_acknowledge),
     .wr_pointer         (wr_pointer),
     .wr_gray            (wr_gray),
+    .wr_valid           (wr_valid),
+    .wr_data            (wr_data),
     .rd_clk             (rd_clk),
     .rd_rst_n           (rd_rst_n),
     .rd_busy            (rd_busy),
@@ -20,5 +23,6 @@ bind kg_async_fifo kg_async_fifo_chk #(
     .rd_pop             (rd_pop),
     .rd_level           (rd_level),
     .rd_pointer         (rd_pointer),
-    .rd_gray            (rd_gray)
+    .rd_gray            (rd_gray),
+    .rd_data            (rd_data)
 );

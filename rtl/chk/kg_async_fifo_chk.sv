@@ -1,6 +1,7 @@
 // Asynchronous FIFO checker
 
 module kg_async_fifo_chk #(
+    parameter  int WIDTH   = 8,
     parameter  int DEPTH   = 8,
     localparam int LEVEL_W = $clog2(DEPTH) + 1
 ) (
@@ -12,6 +13,8 @@ module kg_async_fifo_chk #(
     input logic               wr_peer_acknowledge,
     input logic [LEVEL_W-1:0] wr_pointer,
     input logic [LEVEL_W-1:0] wr_gray,
+    input logic               wr_valid,
+    input logic [  WIDTH-1:0] wr_data,
     input logic               rd_clk,
     input logic               rd_rst_n,
     input logic               rd_busy,
@@ -21,7 +24,8 @@ module kg_async_fifo_chk #(
     input logic               rd_pop,
     input logic [LEVEL_W-1:0] rd_level,
     input logic [LEVEL_W-1:0] rd_pointer,
-    input logic [LEVEL_W-1:0] rd_gray
+    input logic [LEVEL_W-1:0] rd_gray,
+    input logic [  WIDTH-1:0] rd_data
 );
 
   // Keep each Gray pointer in step with its count
@@ -59,6 +63,45 @@ module kg_async_fifo_chk #(
 
   a_level_bound :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_level <= LEVEL_W'(DEPTH));
+
+  // Follow one write at a time to its read
+  // A flush or reset on either side drops the followed write, because the read side is busy
+  // through every flush and marks the write taken. Arming picks the tag the read side does not
+  // hold, so a write is followed from the cycle it is taken.
+  logic               watch_armed;
+  logic               watch_tag;
+  logic [LEVEL_W-1:0] watch_pointer;
+  logic [  WIDTH-1:0] watch_data;
+  logic               rd_taken_tag;
+  logic               watch_pending;
+  logic               rd_read;
+
+  assign watch_pending = watch_armed && (watch_tag != rd_taken_tag);
+  assign rd_read = !rd_busy && rd_pop && rd_level != '0;
+
+  always_ff @(posedge wr_clk) begin
+    if (!wr_rst_n) begin
+      watch_armed <= 1'b0;
+      watch_tag   <= 1'b0;
+    end else if (wr_busy) begin
+      watch_armed <= 1'b0;
+    end else if (!watch_pending && wr_valid && !wr_full) begin
+      watch_armed   <= 1'b1;
+      watch_tag     <= ~rd_taken_tag;
+      watch_pointer <= wr_pointer;
+      watch_data    <= wr_data;
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst_n || rd_busy) rd_taken_tag <= watch_tag;
+    else if (watch_pending && rd_read && rd_pointer == watch_pointer) rd_taken_tag <= watch_tag;
+  end
+
+  // Read the followed write in its place with its data
+  a_watch_order :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      watch_pending && rd_read && rd_pointer == watch_pointer |-> rd_data == watch_data);
 
   c_flush_done :
   cover property (@(posedge rd_clk) disable iff (!rd_rst_n) $fell(rd_busy));
