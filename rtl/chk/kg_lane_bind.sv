@@ -53,5 +53,9 @@ bind kg_dump_queue kg_lane_queue_chk u_lane_queue_chk (
     .batch_push_ready(batch_push_ready),
     .draining        (draining_q),
     .select          (select),
-    .lane_pop_valid  (lane_pop_valid)
+    .lane_pop_valid  (lane_pop_valid),
+    .event_data      (event_data),
+    .sample_done     (sample_done),
+    .advance         (advance),
+    .lane_pop_data   (lane_pop_data)
 );

@@ -1,0 +1,24 @@
+[tasks]
+counts
+order
+
+[options]
+counts: mode prove
+order: mode bmc
+order: depth 11
+
+[engines]
+counts: abc pdr
+order: abc bmc3
+
+[script]
+counts: read_slang -G LANE_DEPTH=2 -G BATCH_DEPTH=2 -G CHECK_ORDER=0 kg_build_pkg.sv kg_pkg.sv kg_sync_fifo.sv kg_dump_queue.sv kg_dump_queue_formal.sv --top kg_dump_queue_formal
+order: read_slang -G LANE_DEPTH=2 -G BATCH_DEPTH=2 -G CHECK_ORDER=1 kg_build_pkg.sv kg_pkg.sv kg_sync_fifo.sv kg_dump_queue.sv kg_dump_queue_formal.sv --top kg_dump_queue_formal
+prep -top kg_dump_queue_formal
+
+[files]
+../rtl/build/lite/kg_build_pkg.sv
+../rtl/pkg/kg_pkg.sv
+../rtl/common/kg_sync_fifo.sv
+../rtl/lane/kg_dump_queue.sv
+kg_dump_queue_formal.sv
