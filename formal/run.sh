@@ -9,6 +9,7 @@ summary=$out/summary.txt
 : > "$summary"
 passed=0
 failed=0
+time_limit=${FORMAL_TIME_LIMIT:-600}
 
 # Fail when the prover is missing, since a proof that cannot run is no pass
 for tool in sby yosys yosys-abc; do
@@ -18,18 +19,24 @@ done
 # Keep the prover's scratch files on a short path, because it hangs on a long one
 export TMPDIR=/tmp
 
+# Read an option of one task, given for all tasks or for that task alone
+option() {
+  awk -v task="$2:" -v name="$3" '$1 == name { print $2 } $1 == task && $2 == name { print $3 }' "$1" | tail -n 1
+}
+
 cd "$(dirname "$0")"
 for file in *.sby; do
   name=${file%.sby}
-  mode=$(awk '$1 == "mode" { print $2 }' "$file")
   tasks=$(sby --dumptasks "$file")
   for task in $tasks; do
     proof=${name}_$task
-    depth=$(awk -v task="$task" '$1 == task":" && $2 == "depth" { print $3 } $1 == "depth" { print $2 }' "$file" | tail -n 1)
+    mode=$(option "$file" "$task" mode)
+    depth=$(option "$file" "$task" depth)
     if [ "$mode" = "prove" ]; then kind=unbounded; else kind="depth $depth"; fi
     echo "formal $proof: running ($kind)"
     start=$(date +%s.%N)
-    sby -f "$file" -d "$out/$proof" "$task" > "$out/$proof.log" 2>&1
+    rm -rf "${out:?}/$proof"
+    timeout "$time_limit" sby -f "$file" -d "$out/$proof" "$task" > "$out/$proof.log" 2>&1
     seconds=$(echo "$start $(date +%s.%N)" | awk '{ printf "%.1f", $2 - $1 }')
     result=$(awk '{ print $1; exit }' "$out/$proof/status" 2> /dev/null)
     result=${result:-MISSING}
