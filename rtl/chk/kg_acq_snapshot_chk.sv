@@ -51,6 +51,10 @@ module kg_acq_snapshot_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !(read_active && ((sample_in && target == read_bank) || (merge_pending && merge_bank == read_bank))));
 
+  // Keep a bank held while it is read, as the capture relies on
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n) read_active |-> read_hold[read_bank]);
+
   // Each read gives exactly one snapshot
   a_stream_length :
   assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> stream_count < SNAPSHOT_SAMPLES);
