@@ -161,6 +161,13 @@ module kg_loop_engine_chk
   a_take_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({dump_take, cmd_take, result_take}));
 
+  // Take a waiting command ahead of a sync result, and a sync result ahead of a dump
+  a_cmd_first :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !dump_take && !result_take);
+
+  a_result_before_dump :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> !dump_take);
+
   // Dumps of one channel at least three beats apart, which the coherent sums rely on
   always_ff @(posedge clk) begin
     if (!rst_n) begin
