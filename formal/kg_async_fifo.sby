@@ -9,7 +9,7 @@ multiclock on
 abc pdr
 
 [script]
-depth4: read_slang -G DEPTH=4 kg_sync_2ff.sv kg_async_fifo.sv kg_async_fifo_formal.sv --top kg_async_fifo_formal
+depth4: read_slang -G DEPTH=4 -G WIDTH=1 kg_sync_2ff.sv kg_async_fifo.sv kg_async_fifo_formal.sv --top kg_async_fifo_formal
 prep -top kg_async_fifo_formal
 
 [files]
