@@ -461,7 +461,7 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the packages it uses, checks that every tool is on ``PATH`` and runs ``make ci``
-(lint, test, elab and mutants) with one job per core. It fails on a missing tool, a testbench that
+(lint, test, elab, mutants and formal) with one job per core. It fails on a missing tool, a testbench that
 does not build, a run that crashes or ends without its closing line, and a mutant that survives and is
 not listed in ``dv/mutants/open.tsv``. It runs with an empty ``HOME``.
 
@@ -634,6 +634,143 @@ were drawn for the acquisition engine and the secondary-code synchronizer, and r
 timing unit, the dump records and the run-time blanking threshold. The runner counts a mutant as
 killed when a run prints an error line or a closing count with a failure, or when the watchdog fires.
 
+Formal proofs
+-------------
+
+``make formal`` proves, at small sizes, the properties that simulation is least likely to catch:
+order, loss and duplication in the queues, the wait bound of the round-robin pick, and the
+ownership of a snapshot bank. Each proof is a harness in ``formal/`` that instantiates one block,
+drives its inputs freely within the assumptions listed below, and states each property as an
+immediate assertion. A ``.sby`` file beside it names the sources, the parameters and the engine, and
+each of its tasks is one proof. Yosys reads the SystemVerilog through its slang front end, which
+takes immediate assertions but no implication or sequence, so the harness restates each property
+in that form. The same property is a concurrent assertion in the block's bound checker, where every
+unit test of the block checks it under the simulator and under Verilator.
+
+``formal/run.sh`` runs the proofs one at a time and prints each with its kind, result and time. It
+writes the table to ``build/formal/summary.txt`` and keeps each prover log in ``build/formal``. Any
+result other than a pass fails the target, and so do a missing tool, an error and a run over
+``FORMAL_TIME_LIMIT`` seconds (600 unless you set it). The script sets ``TMPDIR=/tmp``, because ABC
+hangs when the temporary path is long.
+
+The queue proofs follow entries that the solver picks. The harness has a free input (``watch``) and
+follows the first entry pushed while it is high, with data that the solver also picks. For the
+synchronous FIFO the harness counts the entries ahead of the followed one as it is pushed and
+decrements the count on every pop. The entry must stay in the FIFO while the count is above zero,
+and it must be at the head with its own data when the count reaches zero. Because the followed entry
+can be any entry, every entry leaves once, unchanged and in order. The asynchronous FIFO harness
+numbers the writes taken and the reads made, and the read numbered like the followed write must
+return that write's data. The dump queue harness tags two events (1 and 2) so that the first must
+leave ahead of the second by the queue's order, which is by sample, then by lane, then by arrival.
+The second must never leave before the first, and neither may leave twice or without being pushed.
+One data bit is enough, because the FIFOs treat every bit alike and the solver can give any entry
+other than the followed one the other value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 32 12 12
+
+   * - Proof
+     - Block and size
+     - Properties
+     - Kind
+     - Result and time
+   * - ``kg_sync_fifo_depth3``, ``_depth4``
+     - ``kg_sync_fifo``, 2 bits wide, depth 3 and 4
+     - Level within the depth, followed entry held (``a_watch_held``) and popped in its place with
+       its data (``a_watch_order``)
+     - unbounded (PDR)
+     - pass, 1.6 s and 2.3 s
+   * - ``kg_async_fifo_depth4``
+     - ``kg_async_fifo``, 1 bit wide, depth 4, two free clocks
+     - Level within the depth, never more reads than writes (``a_read_after_write``), followed write
+       read in its place with its data (``a_watch_order``), with pointer and storage invariants that
+       help the prover
+     - unbounded (PDR)
+     - pass, 56 s
+   * - ``kg_rr_pick_width3``, ``_width5``, ``_width8``
+     - ``kg_codegen_rr_pick`` with the code generator's pointer rule, 3, 5 and 8 requesters
+     - A held request waits fewer than WIDTH cycles of an open port (``a_wait_bound``), and only a
+       requester is granted
+     - unbounded (PDR)
+     - pass, 1.7, 1.9 and 2.9 s
+   * - ``kg_loop_merge_lite``
+     - ``kg_loop_merge``
+     - A waiting command is taken ahead of a sync result and a dump, a sync result ahead of a dump
+       (``a_cmd_first``, ``a_result_before_dump``), one item per take, passed unchanged
+     - unbounded (PDR)
+     - pass, 1.5 s
+   * - ``kg_dump_queue_counts``
+     - ``kg_dump_queue``, lite lanes, 2 events per lane queue, 2 batches
+     - Each lane queue holds exactly the events its batches and the open sample count, and a
+       draining batch finds its events (``a_counted_present``)
+     - unbounded (PDR)
+     - pass, 5.1 s
+   * - ``kg_dump_queue_order``
+     - as above
+     - Two tagged events leave in queue order, once each (``a_dump_order``)
+     - depth 12 (BMC)
+     - pass, 22 s
+   * - ``kg_acq_snapshot_lite``
+     - ``kg_acq_snapshot``, 9 samples per snapshot
+     - Capture never writes the bank being read (``a_read_merge``)
+     - unbounded (PDR)
+     - pass, 1.2 s
+
+The times come from one run of ``make formal`` on the shared 8-core machine, which took 100 s in
+all. The time of the asynchronous FIFO's proof depends on the load: it took 56 to 99 s one bit wide
+in different runs, and 162 s two bits wide.
+
+The order of the dump queue is proved for 12 cycles from reset only. An unbounded attempt by PDR
+had not finished after five minutes, and a bounded one by SMT reached step 11 in six. The bounded
+proof by ABC (BMC3) took 22 to 46 s at depth 12 and 116 s at depth 13, and the time roughly doubles
+with every further step. Within 12 cycles both tagged events can pass through every stage, from the
+lane queue and the batch count to the output register, and a planted fault that sends the higher
+lane first fails at step 4.
+
+Each harness assumes what the block's users guarantee, and the bound checkers check those
+guarantees in simulation:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 50 25
+
+   * - Block
+     - Assumption
+     - Checked in simulation by
+   * - ``kg_async_fifo``
+     - Both resets are released together once, and the read side never flushes
+     - ``fe_reset_domains`` only
+   * - ``kg_codegen_rr_pick``
+     - A request is held until it is granted
+     - ``a_request_held``
+   * - ``kg_dump_queue``
+     - An event comes only with room in its lane queue and fewer than CHANNELS_PER_LANE events of
+       its lane in the open sample, and a sample closes only with room for its batch
+     - ``a_lane_room``, ``a_batch_room``
+   * - ``kg_acq_snapshot``
+     - A sample comes at most every other cycle, a read starts only when the store is idle and on a
+       held bank, and the bank stays held until the read ends
+     - ``a_decim_spacing``, ``a_start_idle``, ``a_start_held``, ``a_read_held``
+
+The simulation form of each FIFO and queue property follows one entry at a time, the next one pushed
+after the last followed entry has left. The asynchronous FIFO's checker drops the followed write at
+any flush or reset, because the read side is busy through every flush. The dump queue's checker
+places the followed event when its sample closes, after every event of earlier samples, the events
+of lower lanes in its sample and those ahead of it in its own lane.
+
+These were not proved: the asynchronous FIFO across a flush, progress within a bound for the FIFOs
+and the dump queue, the code fetch unit's use of three picks with two pointers, the ownership of the
+channel manager's jobs, and the acquisition controller's side of the bank ownership, whose hold the
+snapshot proof assumes. The pick proof copies the code generator's pointer rule into its harness,
+so a change to that rule is caught only by ``a_wait_bound`` in simulation.
+
+To add a proof, you put a harness and a ``.sby`` file in ``formal/``. Set ``mode prove`` for an
+unbounded proof, or ``mode bmc`` with ``depth`` for a bounded one, since ``formal/run.sh`` reads both
+to report the kind. Start the harness in reset from a register with an initial value, because the
+front end does not honour an initial assumption, and give each assertion a label so that a failure
+names it.
+
 Results
 -------
 
@@ -718,7 +855,7 @@ and ``top_track`` passed on them, but the long runs were not repeated on them.
 Not run yet
 -----------
 
-Line and branch coverage, formal proofs, synthesis at full size and layout are not part of this
+Line and branch coverage, synthesis at full size and layout are not part of this
 release's checks. The cover points planned for coverage are these: every reset alone in mid-traffic,
 a one-cycle core reset, FIFO overflow and underrun, every update kind on time and late, a command and
 a loop update on one sample, a stale generation, every channel dumping on one sample, a code epoch on

@@ -5,7 +5,7 @@ order
 [options]
 counts: mode prove
 order: mode bmc
-order: depth 11
+order: depth 12
 
 [engines]
 counts: abc pdr
