@@ -753,11 +753,14 @@ guarantees in simulation:
        held bank, and the bank stays held until the read ends
      - ``a_decim_spacing``, ``a_start_idle``, ``a_start_held``, ``a_read_held``
 
-The simulation form of each FIFO and queue property follows one entry at a time, the next one pushed
-after the last followed entry has left. The asynchronous FIFO's checker drops the followed write at
-any flush or reset, because the read side is busy through every flush. The dump queue's checker
-places the followed event when its sample closes, after every event of earlier samples, the events
-of lower lanes in its sample and those ahead of it in its own lane.
+In simulation the FIFO checkers keep a copy of every entry, placed by their own counts of pushes and
+pops, and check each pop against the copy (``a_copy_order``), which covers every entry where the
+proof covers any one. The asynchronous FIFO's counts restart at a flush, as its pointers do. The dump
+queue's checker follows one event at a time, the next one pushed after the last followed event has
+left (``a_dump_order``). It places the event when its sample closes, after every event of earlier
+samples, the events of lower lanes in its sample and those ahead of it in its own lane. A planted
+fault in each FIFO (a write pointer that stalls once, a read pointer that stalls once) failed
+``a_copy_order`` in ``mgr_job_refuse`` and ``fe_fifo_order`` under the simulator.
 
 These were not proved: the asynchronous FIFO across a flush, progress within a bound for the FIFOs
 and the dump queue, the code fetch unit's use of three picks with two pointers, the ownership of the

@@ -64,44 +64,33 @@ module kg_async_fifo_chk #(
   a_level_bound :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_level <= LEVEL_W'(DEPTH));
 
-  // Follow one write at a time to its read
-  // A flush or reset on either side drops the followed write, because the read side is busy
-  // through every flush and marks the write taken. Arming picks the tag the read side does not
-  // hold, so a write is followed from the cycle it is taken.
-  logic               watch_armed;
-  logic               watch_tag;
-  logic [LEVEL_W-1:0] watch_pointer;
-  logic [  WIDTH-1:0] watch_data;
-  logic               rd_taken_tag;
-  logic               watch_pending;
-  logic               rd_read;
+  // Keep a copy of every write, placed by the checker's own counts of writes and reads
+  // Both counts restart at a flush, as the pointers do, so a pointer that stalls or skips is seen.
+  logic [WIDTH-1:0] copy[DEPTH];
+  logic [LEVEL_W-1:0] write_count;
+  logic [LEVEL_W-1:0] read_count;
+  logic rd_read;
 
-  assign watch_pending = watch_armed && (watch_tag != rd_taken_tag);
   assign rd_read = !rd_busy && rd_pop && rd_level != '0;
 
   always_ff @(posedge wr_clk) begin
-    if (!wr_rst_n) begin
-      watch_armed <= 1'b0;
-      watch_tag   <= 1'b0;
-    end else if (wr_busy) begin
-      watch_armed <= 1'b0;
-    end else if (!watch_pending && wr_valid && !wr_full) begin
-      watch_armed   <= 1'b1;
-      watch_tag     <= ~rd_taken_tag;
-      watch_pointer <= wr_pointer;
-      watch_data    <= wr_data;
+    if (!wr_rst_n || wr_busy) begin
+      write_count <= '0;
+    end else if (wr_valid && !wr_full) begin
+      copy[write_count[LEVEL_W-2:0]] <= wr_data;
+      write_count <= write_count + 1'b1;
     end
   end
 
   always_ff @(posedge rd_clk) begin
-    if (!rd_rst_n || rd_busy) rd_taken_tag <= watch_tag;
-    else if (watch_pending && rd_read && rd_pointer == watch_pointer) rd_taken_tag <= watch_tag;
+    if (!rd_rst_n || rd_busy) read_count <= '0;
+    else if (rd_read) read_count <= read_count + 1'b1;
   end
 
-  // Read the followed write in its place with its data
-  a_watch_order :
+  // Read every write once, in order and unchanged
+  a_copy_order :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
-      watch_pending && rd_read && rd_pointer == watch_pointer |-> rd_data == watch_data);
+      rd_read |-> rd_data == copy[read_count[LEVEL_W-2:0]]);
 
   c_flush_done :
   cover property (@(posedge rd_clk) disable iff (!rd_rst_n) $fell(rd_busy));

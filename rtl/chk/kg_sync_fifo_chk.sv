@@ -39,31 +39,30 @@ module kg_sync_fifo_chk #(
       pop_data
   )));
 
-  // Follow the next entry pushed while none is followed
-  logic               watch_armed;
-  logic [  WIDTH-1:0] watch_data;
-  logic [LEVEL_W-1:0] watch_ahead;
+  // Keep a copy of every entry, placed by the checker's own counts of pushes and pops
+  logic [WIDTH-1:0] copy[DEPTH];
+  int unsigned copy_write;
+  int unsigned copy_read;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      watch_armed <= 1'b0;
-    end else if (!watch_armed && push_valid && push_ready) begin
-      watch_armed <= 1'b1;
-      watch_data  <= push_data;
-      watch_ahead <= level - LEVEL_W'(pop_valid && pop_ready);
-    end else if (watch_armed && pop_valid && pop_ready) begin
-      if (watch_ahead == '0) watch_armed <= 1'b0;
-      else watch_ahead <= watch_ahead - 1'b1;
+      copy_write <= 0;
+      copy_read  <= 0;
+    end else begin
+      if (push_valid && push_ready) begin
+        copy[copy_write%DEPTH] <= push_data;
+        copy_write <= copy_write + 1;
+      end
+      if (pop_valid && pop_ready) copy_read <= copy_read + 1;
     end
   end
 
-  // Keep the followed entry until its turn, then pop it unchanged
-  a_watch_held :
-  assert property (@(posedge clk) disable iff (!rst_n) watch_armed |-> watch_ahead < level);
+  // Pop every entry once, in order and unchanged
+  a_copy_level :
+  assert property (@(posedge clk) disable iff (!rst_n) level == LEVEL_W'(copy_write - copy_read));
 
-  a_watch_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      watch_armed && watch_ahead == '0 |-> pop_valid && pop_data == watch_data);
+  a_copy_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> pop_data == copy[copy_read%DEPTH]);
 
   // Refuse push when full
   a_full_refuses :
