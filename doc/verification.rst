@@ -760,7 +760,9 @@ queue's checker follows one event at a time, the next one pushed after the last 
 left (``a_dump_order``). It places the event when its sample closes, after every event of earlier
 samples, the events of lower lanes in its sample and those ahead of it in its own lane. A planted
 fault in each FIFO (a write pointer that stalls once, a read pointer that stalls once) failed
-``a_copy_order`` in ``mgr_job_refuse`` and ``fe_fifo_order`` under the simulator.
+``a_copy_order`` in ``mgr_job_refuse`` and ``fe_fifo_order`` under the simulator, and one that
+drains the higher lane first failed ``a_dump_order`` in ``lane_dump_order``, each in lite on
+``amber``.
 
 These were not proved: the asynchronous FIFO across a flush, progress within a bound for the FIFOs
 and the dump queue, the code fetch unit's use of three picks with two pointers, the ownership of the
