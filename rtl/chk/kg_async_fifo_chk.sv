@@ -1,6 +1,7 @@
 // Asynchronous FIFO checker
 
 module kg_async_fifo_chk #(
+    parameter  int WIDTH   = 8,
     parameter  int DEPTH   = 8,
     localparam int LEVEL_W = $clog2(DEPTH) + 1
 ) (
@@ -12,6 +13,8 @@ module kg_async_fifo_chk #(
     input logic               wr_peer_acknowledge,
     input logic [LEVEL_W-1:0] wr_pointer,
     input logic [LEVEL_W-1:0] wr_gray,
+    input logic               wr_valid,
+    input logic [  WIDTH-1:0] wr_data,
     input logic               rd_clk,
     input logic               rd_rst_n,
     input logic               rd_busy,
@@ -21,7 +24,8 @@ module kg_async_fifo_chk #(
     input logic               rd_pop,
     input logic [LEVEL_W-1:0] rd_level,
     input logic [LEVEL_W-1:0] rd_pointer,
-    input logic [LEVEL_W-1:0] rd_gray
+    input logic [LEVEL_W-1:0] rd_gray,
+    input logic [  WIDTH-1:0] rd_data
 );
 
   // Keep each Gray pointer in step with its count
@@ -59,6 +63,34 @@ module kg_async_fifo_chk #(
 
   a_level_bound :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_level <= LEVEL_W'(DEPTH));
+
+  // Keep a copy of every write, placed by the checker's own counts of writes and reads
+  // Both counts restart at a flush, as the pointers do, so a pointer that stalls or skips is seen.
+  logic [WIDTH-1:0] copy[DEPTH];
+  logic [LEVEL_W-1:0] write_count;
+  logic [LEVEL_W-1:0] read_count;
+  logic rd_read;
+
+  assign rd_read = !rd_busy && rd_pop && rd_level != '0;
+
+  always_ff @(posedge wr_clk) begin
+    if (!wr_rst_n || wr_busy) begin
+      write_count <= '0;
+    end else if (wr_valid && !wr_full) begin
+      copy[write_count[LEVEL_W-2:0]] <= wr_data;
+      write_count <= write_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst_n || rd_busy) read_count <= '0;
+    else if (rd_read) read_count <= read_count + 1'b1;
+  end
+
+  // Read every write once, in order and unchanged
+  a_copy_order :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      rd_read |-> rd_data == copy[read_count[LEVEL_W-2:0]]);
 
   c_flush_done :
   cover property (@(posedge rd_clk) disable iff (!rd_rst_n) $fell(rd_busy));

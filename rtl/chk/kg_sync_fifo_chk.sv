@@ -9,6 +9,7 @@ module kg_sync_fifo_chk #(
     input logic               rst_n,
     input logic               push_valid,
     input logic               push_ready,
+    input logic [  WIDTH-1:0] push_data,
     input logic               pop_valid,
     input logic               pop_ready,
     input logic [  WIDTH-1:0] pop_data,
@@ -37,6 +38,31 @@ module kg_sync_fifo_chk #(
       pop_valid && !pop_ready |=> !rst_n || (pop_valid && $stable(
       pop_data
   )));
+
+  // Keep a copy of every entry, placed by the checker's own counts of pushes and pops
+  logic [WIDTH-1:0] copy[DEPTH];
+  int unsigned copy_write;
+  int unsigned copy_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_write <= 0;
+      copy_read  <= 0;
+    end else begin
+      if (push_valid && push_ready) begin
+        copy[copy_write%DEPTH] <= push_data;
+        copy_write <= copy_write + 1;
+      end
+      if (pop_valid && pop_ready) copy_read <= copy_read + 1;
+    end
+  end
+
+  // Pop every entry once, in order and unchanged
+  a_copy_level :
+  assert property (@(posedge clk) disable iff (!rst_n) level == LEVEL_W'(copy_write - copy_read));
+
+  a_copy_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> pop_data == copy[copy_read%DEPTH]);
 
   // Refuse push when full
   a_full_refuses :
