@@ -153,7 +153,7 @@ mutants:
 
 # Formal proofs at small sizes
 formal:
-	@bash formal/run.sh build/formal
+	@bash formal/run.sh $(OUT)/formal
 
 # Structural checks by synthesis
 elab:
