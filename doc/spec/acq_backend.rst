@@ -100,8 +100,10 @@ largest possible sum of ten partials with no overflow, so no value is scaled
 or saturated inside the FFT.
 
 In stage s (s = 0, 1, 2) the difference output at position n of its half is
-multiplied by W^(n·2^s), with W = exp(−j2π/16). Stages 0 and 1 use a complex
-multiplier over three pipeline cycles (twiddle and operands, products, sum). Stage 2 only needs 1 and −j, and stage 3
+multiplied by W^(n·2^s), with W = exp(−j2π/16). Stages 0 and 1 rotate over
+three pipeline cycles. The first scales both parts of the point by every
+twiddle magnitude that the stage uses, the second picks and signs the four
+products for position n, and the third adds them. Stage 2 only needs 1 and −j, and stage 3
 needs no rotation. The twiddles are rounded to 2^14 as in the table, and
 each rotated part is rounded as ⌊(x + 2^13) / 2^14⌋.
 

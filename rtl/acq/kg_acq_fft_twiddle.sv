@@ -47,6 +47,34 @@ module kg_acq_fft_twiddle #(
       -16'sd6270
   };
 
+  localparam int MAGNITUDES = 5;
+
+  typedef logic [$clog2(MAGNITUDES)-1:0] magnitude_t;
+
+  // Twiddle parts differ only in sign among these magnitudes
+  localparam logic signed [TWIDDLE_W-1:0] MAGNITUDE[MAGNITUDES] = '{
+      16'sd16384,
+      16'sd15137,
+      16'sd11585,
+      16'sd6270,
+      16'sd0
+  };
+
+  function automatic magnitude_t magnitude_of(input logic signed [TWIDDLE_W-1:0] value);
+    for (int index = 0; index < MAGNITUDES - 1; index++) begin
+      if (value == MAGNITUDE[index] || value == -MAGNITUDE[index]) return magnitude_t'(index);
+    end
+    return magnitude_t'(MAGNITUDES - 1);
+  endfunction
+
+  function automatic bit magnitude_used(input magnitude_t index);
+    for (int position = 0; position < HALF; position++) begin
+      if (magnitude_of(COS_TABLE[position*STEP]) == index) return 1'b1;
+      if (magnitude_of(SIN_TABLE[position*STEP]) == index) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   logic [2:0] exponent;
   logic rotate;
 
@@ -58,85 +86,77 @@ module kg_acq_fft_twiddle #(
 
   if (HALF > 2) begin : g_multiply
 
-    localparam int PART_W = DATA_W + TWIDDLE_W / 2 + 1;
+    typedef logic signed [PRODUCT_W:0] product_t;
 
-    typedef logic signed [PART_W-1:0] part_t;
-
-    // Twiddle of each product, one register set per product to split the fan-out
-    logic signed [TWIDDLE_W-1:0] w_re_of_re;
-    logic signed [TWIDDLE_W-1:0] w_im_of_re;
-    logic signed [TWIDDLE_W-1:0] w_re_of_im;
-    logic signed [TWIDDLE_W-1:0] w_im_of_im;
-    logic signed [DATA_W-1:0] operand_re;
-    logic signed [DATA_W-1:0] operand_im;
+    logic signed [TWIDDLE_W-1:0] w_re;
+    logic signed [TWIDDLE_W-1:0] w_im;
+    product_t scaled_re[MAGNITUDES];
+    product_t scaled_im[MAGNITUDES];
+    magnitude_t pick_re_of_re;
+    magnitude_t pick_re_of_im;
+    magnitude_t pick_im_of_re;
+    magnitude_t pick_im_of_im;
+    logic negate_re_of_re;
+    logic negate_re_of_im;
+    logic negate_im_of_re;
+    logic negate_im_of_im;
     logic [3:0] operand_pos;
     logic [TAG_W-1:0] operand_tag;
     logic operand_valid;
-    part_t re_re_high;
-    part_t re_re_low;
-    part_t im_im_high;
-    part_t im_im_low;
-    part_t re_im_high;
-    part_t re_im_low;
-    part_t im_re_high;
-    part_t im_re_low;
-    logic signed [PRODUCT_W:0] sum_re;
-    logic signed [PRODUCT_W:0] sum_im;
+    product_t re_re;
+    product_t im_im;
+    product_t re_im;
+    product_t im_re;
+    product_t sum_re;
+    product_t sum_im;
     logic [3:0] pos_q;
     logic [TAG_W-1:0] tag_q;
     logic valid_q;
 
-    function automatic part_t high_part(input logic signed [DATA_W-1:0] value,
-                                        input logic signed [TWIDDLE_W/2-1:0] half);
-      return part_t'(value) * part_t'(half);
-    endfunction
+    assign w_re = rotate ? COS_TABLE[exponent] : COS_TABLE[0];
+    assign w_im = rotate ? SIN_TABLE[exponent] : SIN_TABLE[0];
 
-    function automatic part_t low_part(input logic signed [DATA_W-1:0] value,
-                                       input logic [TWIDDLE_W/2-1:0] half);
-      return part_t'(value) * part_t'($signed({1'b0, half}));
-    endfunction
-
-    function automatic logic signed [PRODUCT_W:0] join_parts(input part_t high, input part_t low);
-      return ((PRODUCT_W + 1)'(high) <<< (TWIDDLE_W / 2)) + (PRODUCT_W + 1)'(low);
-    endfunction
-
-    // Register the operands with their twiddle, so the table lookup stays out of the multiply
-    always_ff @(posedge clk) begin
-      w_re_of_re  <= rotate ? COS_TABLE[exponent] : COS_TABLE[0];
-      w_re_of_im  <= rotate ? COS_TABLE[exponent] : COS_TABLE[0];
-      w_im_of_re  <= rotate ? SIN_TABLE[exponent] : SIN_TABLE[0];
-      w_im_of_im  <= rotate ? SIN_TABLE[exponent] : SIN_TABLE[0];
-      operand_re  <= in_re;
-      operand_im  <= in_im;
-      operand_pos <= in_pos;
-      operand_tag <= in_tag;
+    // Scale both operands by every magnitude this stage uses. The twiddle is only picked in the
+    // next cycle, because a multiplier with the twiddle as an operand misses the clock.
+    for (genvar index = 0; index < MAGNITUDES; index++) begin : g_scale
+      if (magnitude_used(magnitude_t'(index)) && MAGNITUDE[index] != 0) begin : g_used
+        always_ff @(posedge clk) begin
+          scaled_re[index] <= product_t'(in_re) * product_t'(MAGNITUDE[index]);
+          scaled_im[index] <= product_t'(in_im) * product_t'(MAGNITUDE[index]);
+        end
+      end else begin : g_unused
+        assign scaled_re[index] = '0;
+        assign scaled_im[index] = '0;
+      end
     end
 
-    // Multiply by each half of the twiddle
+    // Register the twiddle choice, one set per product to split the fan-out
     always_ff @(posedge clk) begin
-      re_re_high <= high_part(operand_re, w_re_of_re[TWIDDLE_W-1:TWIDDLE_W/2]);
-      re_re_low  <= low_part(operand_re, w_re_of_re[TWIDDLE_W/2-1:0]);
-      im_im_high <= high_part(operand_im, w_im_of_im[TWIDDLE_W-1:TWIDDLE_W/2]);
-      im_im_low  <= low_part(operand_im, w_im_of_im[TWIDDLE_W/2-1:0]);
-      re_im_high <= high_part(operand_re, w_im_of_re[TWIDDLE_W-1:TWIDDLE_W/2]);
-      re_im_low  <= low_part(operand_re, w_im_of_re[TWIDDLE_W/2-1:0]);
-      im_re_high <= high_part(operand_im, w_re_of_im[TWIDDLE_W-1:TWIDDLE_W/2]);
-      im_re_low  <= low_part(operand_im, w_re_of_im[TWIDDLE_W/2-1:0]);
-      pos_q      <= operand_pos;
-      tag_q      <= operand_tag;
+      pick_re_of_re   <= magnitude_of(w_re);
+      pick_re_of_im   <= magnitude_of(w_re);
+      pick_im_of_re   <= magnitude_of(w_im);
+      pick_im_of_im   <= magnitude_of(w_im);
+      negate_re_of_re <= w_re < 0;
+      negate_re_of_im <= w_re < 0;
+      negate_im_of_re <= w_im < 0;
+      negate_im_of_im <= w_im < 0;
+      operand_pos     <= in_pos;
+      operand_tag     <= in_tag;
+    end
+
+    // Pick and sign each product
+    always_ff @(posedge clk) begin
+      re_re <= negate_re_of_re ? -scaled_re[pick_re_of_re] : scaled_re[pick_re_of_re];
+      im_im <= negate_im_of_im ? -scaled_im[pick_im_of_im] : scaled_im[pick_im_of_im];
+      re_im <= negate_im_of_re ? -scaled_re[pick_im_of_re] : scaled_re[pick_im_of_re];
+      im_re <= negate_re_of_im ? -scaled_im[pick_re_of_im] : scaled_im[pick_re_of_im];
+      pos_q <= operand_pos;
+      tag_q <= operand_tag;
     end
 
     // Combine and round half up
-    assign sum_re = join_parts(
-        re_re_high, re_re_low
-    ) - join_parts(
-        im_im_high, im_im_low
-    ) + (1 <<< (FRAC_W - 1));
-    assign sum_im = join_parts(
-        re_im_high, re_im_low
-    ) + join_parts(
-        im_re_high, im_re_low
-    ) + (1 <<< (FRAC_W - 1));
+    assign sum_re = re_re - im_im + product_t'(1 <<< (FRAC_W - 1));
+    assign sum_im = re_im + im_re + product_t'(1 <<< (FRAC_W - 1));
 
     always_ff @(posedge clk) begin
       out_re  <= DATA_W'(sum_re >>> FRAC_W);
