@@ -25,15 +25,31 @@ module kg_acq_power
   localparam int SQUARE_W = 2 * DATA_W;
   localparam int SUM_W = SQUARE_W + 1;
   localparam int LOW_W = SQUARE_W / 2;
-  localparam int HIGH_W = SQUARE_W - LOW_W;
+  localparam int HIGH_W = SUM_W - LOW_W;
+  localparam int SPLIT_W = DATA_W / 2;
+  localparam int UPPER_SQUARE_W = SQUARE_W - 2 * SPLIT_W;
+  localparam int TERMS = 4;
+  localparam int CARRY_W = $clog2(TERMS);
   localparam int STEPS = 3;
   localparam logic [ACQ_POWER_W-1:0] POWER_MAX = '1;
 
-  logic [SQUARE_W-1:0] square_re;
-  logic [SQUARE_W-1:0] square_im;
-  logic [LOW_W:0] magnitude_low;
-  logic [HIGH_W-1:0] square_re_high;
-  logic [HIGH_W-1:0] square_im_high;
+  typedef logic [SUM_W-1:0] sum_t;
+
+  // Rails split into a signed upper part and an unsigned lower part
+  logic signed [DATA_W-SPLIT_W-1:0] upper_re;
+  logic signed [DATA_W-SPLIT_W-1:0] upper_im;
+  logic [SPLIT_W-1:0] lower_re;
+  logic [SPLIT_W-1:0] lower_im;
+  logic [UPPER_SQUARE_W-1:0] upper_square_re;
+  logic [UPPER_SQUARE_W-1:0] upper_square_im;
+  logic [2*SPLIT_W-1:0] lower_square_re;
+  logic [2*SPLIT_W-1:0] lower_square_im;
+  logic signed [DATA_W-1:0] cross_re;
+  logic signed [DATA_W-1:0] cross_im;
+  sum_t terms[TERMS];
+  logic [LOW_W+CARRY_W-1:0] magnitude_low;
+  logic [HIGH_W-1:0] term_high[TERMS];
+  logic [HIGH_W-1:0] magnitude_high;
   logic [SUM_W-1:0] magnitude;
   logic [SUM_W-1:0] shifted;
   logic [ACQ_POWER_W-1:0] power;
@@ -45,24 +61,38 @@ module kg_acq_power
   logic [3:0] bin_line[STEPS];
   logic [HYP_W-1:0] hyp_line[STEPS];
 
-  // Square each rail
+  assign upper_re = in_re[DATA_W-1:SPLIT_W];
+  assign upper_im = in_im[DATA_W-1:SPLIT_W];
+  assign lower_re = in_re[SPLIT_W-1:0];
+  assign lower_im = in_im[SPLIT_W-1:0];
+
+  // Square each rail in parts, as a full square misses the clock
   always_ff @(posedge clk) begin
-    square_re <= SQUARE_W'(SQUARE_W'(in_re) * SQUARE_W'(in_re));
-    square_im <= SQUARE_W'(SQUARE_W'(in_im) * SQUARE_W'(in_im));
+    upper_square_re <= UPPER_SQUARE_W'(UPPER_SQUARE_W'(upper_re) * UPPER_SQUARE_W'(upper_re));
+    upper_square_im <= UPPER_SQUARE_W'(UPPER_SQUARE_W'(upper_im) * UPPER_SQUARE_W'(upper_im));
+    lower_square_re <= (2 * SPLIT_W)'(lower_re) * (2 * SPLIT_W)'(lower_re);
+    lower_square_im <= (2 * SPLIT_W)'(lower_im) * (2 * SPLIT_W)'(lower_im);
+    cross_re        <= DATA_W'(upper_re) * DATA_W'($signed({1'b0, lower_re}));
+    cross_im        <= DATA_W'(upper_im) * DATA_W'($signed({1'b0, lower_im}));
   end
 
-  // Add the rails, the low halves first and the high halves with the shift, because one wide add
-  // after the squares misses the clock
+  // Line up the parts, the cross products doubled
+  assign terms[0] = sum_t'({upper_square_re, lower_square_re});
+  assign terms[1] = sum_t'({upper_square_im, lower_square_im});
+  assign terms[2] = sum_t'(cross_re) << (SPLIT_W + 1);
+  assign terms[3] = sum_t'(cross_im) << (SPLIT_W + 1);
+
+  // Add the terms, the low halves first and the high halves with the shift, because one wide add
+  // misses the clock
   always_ff @(posedge clk) begin
-    magnitude_low  <= (LOW_W + 1)'(square_re[LOW_W-1:0]) + (LOW_W + 1)'(square_im[LOW_W-1:0]);
-    square_re_high <= square_re[SQUARE_W-1:LOW_W];
-    square_im_high <= square_im[SQUARE_W-1:LOW_W];
+    magnitude_low <= (LOW_W + CARRY_W)'(terms[0][LOW_W-1:0]) + (LOW_W + CARRY_W)'(terms[1][LOW_W-1:0]) +
+        (LOW_W + CARRY_W)'(terms[2][LOW_W-1:0]) + (LOW_W + CARRY_W)'(terms[3][LOW_W-1:0]);
+    for (int term = 0; term < TERMS; term++) term_high[term] <= terms[term][SUM_W-1:LOW_W];
   end
 
-  assign magnitude = {
-    (HIGH_W + 1)'(square_re_high) + (HIGH_W + 1)'(square_im_high) + (HIGH_W + 1)'(magnitude_low[LOW_W]),
-    magnitude_low[LOW_W-1:0]
-  };
+  assign magnitude_high = term_high[0] + term_high[1] + term_high[2] + term_high[3] +
+      HIGH_W'(magnitude_low[LOW_W+CARRY_W-1:LOW_W]);
+  assign magnitude = {magnitude_high, magnitude_low[LOW_W-1:0]};
 
   // Scale by the job shift and saturate
   assign shifted = magnitude >> shift;
