@@ -40,6 +40,7 @@ module kg_acq_replica
   // Code NCO
   logic [CODE_RATE_W-1:0] rate;
   logic [CODE_FRAC_W-1:0] frac;
+  logic [CODE_FRAC_W-1:0] frac_start;
   logic [CODE_FRAC_W:0] frac_sum;
   logic consume;
   logic chip;
@@ -103,19 +104,23 @@ module kg_acq_replica
       .held_b       (held_b)
   );
 
-  // Advance the code NCO, taking a chip on each carry
-  assign frac_sum = {1'b0, frac} + {1'b0, rate};
-  assign consume  = step && frac_sum[CODE_FRAC_W];
-
   // Start the fraction in the middle of the quarter chip. Started on the edge, a negative code
   // Doppler would drop every chip boundary one sample late and test the next phase down.
+  assign frac_start = {setup1_phase[1:0], 1'b1, {(CODE_FRAC_W - 3) {1'b0}}};
+
+  // Advance the code NCO, taking a chip on each carry. The sum for the next step is kept in a
+  // register, so the carry that shifts the chip buffers leaves a flop rather than an adder.
   always_ff @(posedge clk) begin
     if (setup1_valid) begin
-      frac <= {setup1_phase[1:0], 1'b1, {(CODE_FRAC_W - 3) {1'b0}}};
+      frac     <= frac_start;
+      frac_sum <= {1'b0, frac_start} + {1'b0, rate};
     end else if (step) begin
-      frac <= frac_sum[CODE_FRAC_W-1:0];
+      frac     <= frac_sum[CODE_FRAC_W-1:0];
+      frac_sum <= {1'b0, frac_sum[CODE_FRAC_W-1:0]} + {1'b0, rate};
     end
   end
+
+  assign consume = step && frac_sum[CODE_FRAC_W];
 
   // Chip sign times the BOC(1,1) subcarrier
   always_ff @(posedge clk) begin
