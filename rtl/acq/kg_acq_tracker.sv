@@ -261,22 +261,26 @@ module kg_acq_tracker
   // They hold still while the tracker is busy, because no pass is taken then.
   logic [ACQ_THRESHOLD_W-1:0] t1_q;
   logic [ACQ_THRESHOLD_W-1:0] t2_q;
-
-  always_ff @(posedge clk) begin
-    t1_q <= t1;
-    t2_q <= t2;
-  end
+  logic [ACQ_POWER_W-1:0] peak2_q;
 
   assign peak1 = entries[0].valid ? entries[0].power : '0;
   assign peak2 = entries[1].valid ? entries[1].power : '0;
   assign scaled_peak = PRODUCT_W'(peak1) << 8;
 
+  // Take the second peak from a register as well, so its valid choice stays out of the multiply.
+  // The entries last change in the first divide step, long before the multiply.
+  always_ff @(posedge clk) begin
+    t1_q    <= t1;
+    t2_q    <= t2;
+    peak2_q <= peak2;
+  end
+
   always_ff @(posedge clk) begin
     if (state == TRACK_MULTIPLY) begin
       mean_low  <= t1_q * mean[HALF_W-1:0];
       mean_high <= t1_q * mean[ACQ_POWER_W-1:HALF_W];
-      peak_low  <= t2_q * peak2[HALF_W-1:0];
-      peak_high <= t2_q * peak2[ACQ_POWER_W-1:HALF_W];
+      peak_low  <= t2_q * peak2_q[HALF_W-1:0];
+      peak_high <= t2_q * peak2_q[ACQ_POWER_W-1:HALF_W];
     end
     if (state == TRACK_ADD) begin
       noise_bound  <= (PRODUCT_W'(mean_high) << HALF_W) + PRODUCT_W'(mean_low);
