@@ -43,6 +43,14 @@ module kg_acq_chip_fetch
     logic [COUNT_W-1:0]  count;
   } read_t;
 
+  typedef struct packed {
+    logic [CODE_ADDR_W-1:0] word;
+    logic [OFFSET_W-1:0]    offset;
+    logic [COUNT_W-1:0]     count;
+    ptr_t                   next_ptr;
+    logic [CHIP_IDX_W-1:0]  next_chip;
+  } plan_t;
+
   // Stream state
   logic [BUFFER_BITS-1:0] buffer[NUM_STREAMS];
   logic [HELD_W-1:0] held[NUM_STREAMS];
@@ -61,6 +69,7 @@ module kg_acq_chip_fetch
   logic pick_valid;
   logic pick;
   logic last_pick;
+  plan_t plan[NUM_STREAMS];
   logic [CODE_ADDR_W-1:0] plan_word;
   logic [OFFSET_W-1:0] plan_offset;
   logic [COUNT_W-1:0] plan_count;
@@ -81,29 +90,39 @@ module kg_acq_chip_fetch
   assign pick_valid = request_free && !restart && code_rd.ready && (|needy);
   assign pick = (needy == 2'b11) ? !last_pick : needy[1];
 
-  // Cut the read at the word, store or period end
+  // Cut the read at the word, store or period end. Both streams are planned and the pick only
+  // chooses between the plans, which keeps the buffer levels out of the pointer arithmetic.
   always_comb begin
-    int offset;
-    int word;
-    int in_word;
-    int left;
-    int count;
-    offset = int'(fetch_ptr[pick][OFFSET_W-1:0]);
-    word = int'(fetch_ptr[pick][PTR_W-1:OFFSET_W]);
-    in_word = (word == LAST_WORD) ? LAST_WORD_BITS - offset : CODE_WORD_W - offset;
-    left = PRIMARY_LEN - int'(fetch_chip[pick]);
-    count = (left < in_word) ? left : in_word;
-    plan_word = CODE_ADDR_W'(word);
-    plan_offset = OFFSET_W'(offset);
-    plan_count = COUNT_W'(count);
-    if (count == left) begin
-      plan_next_ptr  = reload_ptr[pick];
-      plan_next_chip = '0;
-    end else begin
-      plan_next_ptr  = (word == LAST_WORD && count == in_word) ? '0 : fetch_ptr[pick] + ptr_t'(count);
-      plan_next_chip = fetch_chip[pick] + CHIP_IDX_W'(count);
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      int offset;
+      int word;
+      int in_word;
+      int left;
+      int count;
+      offset = int'(fetch_ptr[stream][OFFSET_W-1:0]);
+      word = int'(fetch_ptr[stream][PTR_W-1:OFFSET_W]);
+      in_word = (word == LAST_WORD) ? LAST_WORD_BITS - offset : CODE_WORD_W - offset;
+      left = PRIMARY_LEN - int'(fetch_chip[stream]);
+      count = (left < in_word) ? left : in_word;
+      plan[stream].word = CODE_ADDR_W'(word);
+      plan[stream].offset = OFFSET_W'(offset);
+      plan[stream].count = COUNT_W'(count);
+      if (count == left) begin
+        plan[stream].next_ptr  = reload_ptr[stream];
+        plan[stream].next_chip = '0;
+      end else begin
+        plan[stream].next_ptr = (word == LAST_WORD && count == in_word) ? '0 :
+            fetch_ptr[stream] + ptr_t'(count);
+        plan[stream].next_chip = fetch_chip[stream] + CHIP_IDX_W'(count);
+      end
     end
   end
+
+  assign plan_word      = plan[pick].word;
+  assign plan_offset    = plan[pick].offset;
+  assign plan_count     = plan[pick].count;
+  assign plan_next_ptr  = plan[pick].next_ptr;
+  assign plan_next_chip = plan[pick].next_chip;
 
   // Hold the request until granted
   always_ff @(posedge clk) begin
