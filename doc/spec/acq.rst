@@ -421,7 +421,7 @@ as flat ports. The first run failed in three places, which were fixed in the RTL
   read and write multiplexer. The buffers now drive every macro pin from a register, and reads take
   one cycle more.
 * FFT twiddle multiply (−134 ps). The twiddle lookup sat in front of the multiply. The operands and
-  twiddle are now registered first, and each product is formed from the two bytes of the twiddle.
+  twiddle were then registered first, and each product was formed from the two bytes of the twiddle.
 * Tracker noise sum (−65 ps). The 56-bit sum now carries from its low word into its high word one
   cycle later.
 
@@ -432,42 +432,49 @@ Later runs showed two more, which were also fixed:
 * Snapshot bank count (−219 ps). The gap and antenna checks waited for the freeze to select the
   target bank. Each bank is now checked on its own, against a stored next sample number.
 
-The last run gave 349,000 cells (80,000 registers), with the worst slack of each unit below. The
-synthesis estimate of the layout meets the clock with 8 ps to spare, but the timing report still
-shows two paths a few picoseconds short. Both moved by tens of picoseconds between runs of
-unchanged RTL (the twiddle multiply showed +24, +20 and −19 ps, the chip fetch +46, +132, +236, −20
-and −11 ps), and neither has been fixed.
+Once synthesis gave buffer trees to signals read by 16 or more register pins, as layout will, a run
+showed these, which were also fixed:
+
+* FFT twiddle multiply (−355 ps). Each bit of the twiddle register drove about 70 pins of the
+  multiplier. The first cycle now multiplies both parts of the point by every twiddle magnitude that
+  the stage uses, which are constants, and the second cycle picks and signs the products.
+* Replica chip buffers (−67 ps). The buffers shifted on the carry of the code NCO's 32-bit add. The
+  sum for the next step is now kept in a register.
+* Power squares (+4 ps). Each rail is now squared as an upper square, a lower square and a cross
+  product, and the four terms are added in the two halves of the next two cycles.
+* Tracker ratio test (+79 ps). The choice of the second entry sat in front of its multiplier. The
+  second peak now reaches the multiplier from a register.
+* Replica chip fetch (+1 ps in one run). The buffer levels chose the stream ahead of the read cut
+  and the pointer sums. Both streams are now planned, and the levels only pick a plan.
+
+None of these changes the latency or a value at the ports of a unit. The last run gave 373,000
+cells (89,000 registers) and no failing endpoint, with the worst slack of each unit below. The
+synthesis estimate of the layout meets the clock with 13 ps to spare, on the path from the position
+register of a twiddle stage to the selects of the next butterfly. The figures of a unit move by up
+to 100 ps between runs that do not change it, and the tracker's candidate path came out at 171 ps
+in the run before the last.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Worst slack (ps)
-     - Failing endpoints
-   * - FFT twiddle multiply (``u_backend.u_fft``)
-     - −18.7
-     - 4
-   * - Replica chip fetch (``u_array.u_replica.u_fetch``)
-     - −10.9
-     - 2
-   * - Tracker
-     - 84.8
-     - 0
-   * - Power
-     - 124.4
-     - 0
-   * - Noncoherent memory
-     - 182.3
-     - 0
+   * - Tracker (``u_backend.u_tracker``)
+     - 87.0
    * - Control
-     - 389.5
-     - 0
+     - 360.9
+   * - Noncoherent memory
+     - 374.0
    * - Snapshot store
-     - 790.6
-     - 0
+     - 505.3
+   * - FFT (``u_backend.u_fft``)
+     - 508.3
+   * - Power
+     - 530.3
    * - Cells
-     - 875.4
-     - 0
+     - 772.8
+   * - Replica and chip fetch (``u_array.u_replica``)
+     - 812.8
 
 The partial-sum buffers, the snapshot macros and the result register have more than 800 ps to
 spare. The engine has not been placed and routed, no equivalence check was run on its netlist, and
