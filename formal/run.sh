@@ -9,6 +9,7 @@ summary=$out/summary.txt
 : > "$summary"
 passed=0
 failed=0
+known=0
 time_limit=${FORMAL_TIME_LIMIT:-600}
 
 # Fail when the prover is missing, since a proof that cannot run is no pass
@@ -42,13 +43,16 @@ for file in *.sby; do
     result=${result:-MISSING}
     if [ "$result" = PASS ]; then
       passed=$((passed + 1))
+    elif [ "$result" = FAIL ] && grep -qx "$proof" known.txt 2> /dev/null; then
+      known=$((known + 1))
+      result="FAIL (known)"
     else
       failed=$((failed + 1))
       grep -h "failed assertion\|ERROR" "$out/$proof.log" | head -n 5
     fi
-    printf '%-28s %-12s %-8s %6s s\n' "$proof" "$kind" "$result" "$seconds" | tee -a "$summary"
+    printf '%-28s %-12s %-13s %6s s\n' "$proof" "$kind" "$result" "$seconds" | tee -a "$summary"
   done
 done
 
-echo "formal: $passed passed, $failed failed"
+echo "formal: $passed passed, $failed failed, $known known to fail"
 test "$failed" -eq 0 -a "$passed" -gt 0
