@@ -35,7 +35,13 @@ bind kg_chan_mgr kg_mgr_chk #(
     .job_ready        (acq_jobs.ready),
     .job_data         (acq_jobs.data),
     .host_job_ready   (host_jobs.ready),
-    .result_ready     (acq_results.ready)
+    .result_ready     (acq_results.ready),
+    .loss_current     (loss_current),
+    .loss_channel     (loss_event.channel),
+    .decide_new_gen   (decide_new_gen),
+    .decide_channel   (decide_channel),
+    .reacq_pick       (reacq_pick),
+    .reacq_channel    (reacq_channel)
 );
 
 bind kg_timing kg_mgr_timing_chk u_timing_chk (

@@ -39,8 +39,19 @@ module kg_mgr_chk
     input logic                         job_ready,
     input acq_job_t                     job_data,
     input logic                         host_job_ready,
-    input logic                         result_ready
+    input logic                         result_ready,
+    input logic                         loss_current,
+    input channel_t                     loss_channel,
+    input logic                         decide_new_gen,
+    input channel_t                     decide_channel,
+    input logic                         reacq_pick,
+    input channel_t                     reacq_channel
 );
+
+  localparam int WAIT_W = $clog2(NUM_CHANNELS + 1);
+
+  logic [NUM_CHANNELS-1:0] lost;
+  logic [      WAIT_W-1:0] wait_picks[NUM_CHANNELS];
 
   // Least lead of a START over the sample in which the lane takes it
   localparam int LOAD_WAIT = 144;
@@ -114,6 +125,40 @@ module kg_mgr_chk
 
   a_search_active :
   assert property (@(posedge clk) disable iff (!rst_n) (reacq_search & ~active) == '0);
+
+  a_search_release :
+  assert property (@(posedge clk) disable iff (!rst_n) (reacq_search & release_pending) == '0);
+
+  // Mark each channel that has lost lock in its generation
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (decide_new_gen && int'(decide_channel) == c) lost[c] <= 1'b0;
+        else if (loss_current && int'(loss_channel) == c) lost[c] <= 1'b1;
+      end
+    end
+  end
+
+  // The ownership proof assumes one loss per generation
+  a_loss_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loss_current && int'(loss_channel) < NUM_CHANNELS |-> !lost[loss_channel]);
+
+  // Serve a waiting reacquisition before any other channel is picked twice
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
+    always_ff @(posedge clk) begin
+      if (!rst_n || !reacq_pending[channel]) begin
+        wait_picks[channel] <= '0;
+      end else if (reacq_pick && int'(reacq_channel) != channel) begin
+        wait_picks[channel] <= wait_picks[channel] + 1'b1;
+      end
+    end
+
+    a_reacq_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(wait_picks[channel]) < NUM_CHANNELS);
+  end
 
   // Every start carries sub-dumps
   a_start_sub_dump :
