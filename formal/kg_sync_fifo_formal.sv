@@ -24,6 +24,7 @@ module kg_sync_fifo_formal #(
   logic               watch_done;
   logic [  WIDTH-1:0] watch_data;
   logic [LEVEL_W-1:0] watch_ahead;
+  logic [LEVEL_W-1:0] watch_open;
 
   kg_sync_fifo #(
       .WIDTH(WIDTH),
@@ -71,12 +72,21 @@ module kg_sync_fifo_formal #(
     end
   end
 
+  // Count cycles of open output since the followed entry was pushed
+  always_ff @(posedge clk) begin
+    if (!rst_n || !watch_armed) watch_open <= '0;
+    else if (pop_ready) watch_open <= watch_open + 1'b1;
+  end
+
   // Check level, presence and order
   always_comb begin
     if (started && rst_n) begin
       a_level_bound : assert (level <= LEVEL_W'(DEPTH));
       if (watch_armed) begin
         a_watch_held : assert (watch_ahead < level);
+      end
+      if (watch_armed) begin
+        a_watch_drain : assert (int'(watch_open) + int'(watch_ahead) < DEPTH);
       end
       if (watch_armed && watch_ahead == '0) begin
         a_watch_order : assert (pop_valid && pop_data == watch_data);
