@@ -64,6 +64,10 @@ module kg_sync_fifo_chk #(
   a_copy_order :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> pop_data == copy[copy_read%DEPTH]);
 
+  // Pop on every open cycle while not empty, so an entry drains within the level ahead of it
+  a_drain_step :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_ready && level != '0 |-> pop_valid);
+
   // Refuse push when full
   a_full_refuses :
   assert property (@(posedge clk) disable iff (!rst_n) level == LEVEL_W'(DEPTH) |-> !push_ready);
