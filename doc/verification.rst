@@ -677,10 +677,10 @@ other than the followed one the other value.
      - Result and time
    * - ``kg_sync_fifo_depth3``, ``_depth4``
      - ``kg_sync_fifo``, 2 bits wide, depth 3 and 4
-     - Level within the depth, followed entry held (``a_watch_held``) and popped in its place with
-       its data (``a_watch_order``)
+     - Level within the depth, followed entry held (``a_watch_held``), popped in its place with its
+       data (``a_watch_order``) and popped within DEPTH cycles of open output (``a_watch_drain``)
      - unbounded (PDR)
-     - pass, 1.6 s and 2.3 s
+     - pass, 3.6 s and 3.1 s
    * - ``kg_async_fifo_depth4``
      - ``kg_async_fifo``, 1 bit wide, depth 4, two free clocks
      - Level within the depth, never more reads than writes (``a_read_after_write``), followed write
@@ -716,10 +716,32 @@ other than the followed one the other value.
      - Capture never writes the bank being read (``a_read_merge``)
      - unbounded (PDR)
      - pass, 1.2 s
+   * - ``kg_chan_mgr_owner``
+     - ``kg_chan_mgr``, lite (16 channels)
+     - A channel waits for a reacquisition search, is searched or waits for release, never two at
+       once (``a_pending_disjoint``, ``a_search_disjoint``, ``a_search_release``). It waits for or is
+       in a search only while it is active (``a_pending_active``, ``a_search_active``), and an active
+       channel is allocated (``a_active_allocated``)
+     - unbounded (PDR)
+     - pass, 20 s
+   * - ``kg_chan_mgr_wait``
+     - ``kg_chan_mgr``, 1 lane of 4 channels
+     - As above, and a waiting reacquisition is picked before other channels are picked 4 times
+       (``a_reacq_wait``)
+     - unbounded (PDR)
+     - pass, 20 s
+   * - ``kg_chan_mgr_release``
+     - ``kg_chan_mgr``, lite
+     - A release request waits only on an active channel (``a_release_active``, which the checker
+       holds in ``a_pending_active``)
+     - unbounded (PDR)
+     - fails at step 10, known issue, 30 s
 
-The times come from one run of ``make formal`` on the shared 8-core machine, which took 100 s in
-all. The time of the asynchronous FIFO's proof depends on the load: it took 56 to 99 s one bit wide
-in different runs, and 162 s two bits wide.
+The times come from runs of ``make formal`` on the shared 8-core machine. The synchronous FIFO and
+channel manager rows come from a run that took 172 s in all, 70 s of it in the channel manager's
+proofs, and the other rows from an earlier run that took 100 s. The wait proof took 138 s in another
+run under heavier load. The time of the asynchronous FIFO's proof depends on the load: it took 43 to
+99 s one bit wide in different runs, and 162 s two bits wide.
 
 The order of the dump queue is proved for 12 cycles from reset only. An unbounded attempt by PDR
 had not finished after five minutes, and a bounded one by SMT reached step 11 in six. The bounded
@@ -752,6 +774,10 @@ guarantees in simulation:
      - A sample comes at most every other cycle, a read starts only when the store is idle and on a
        held bank, and the bank stays held until the read ends
      - ``a_decim_spacing``, ``a_start_idle``, ``a_start_held``, ``a_read_held``
+   * - ``kg_chan_mgr``
+     - The loop engine reports loss of lock once per channel generation, since a channel leaves the
+       pull-in or locked state once
+     - ``a_loss_once``
 
 In simulation the FIFO checkers keep a copy of every entry, placed by their own counts of pushes and
 pops, and check each pop against the copy (``a_copy_order``), which covers every entry where the
@@ -764,11 +790,48 @@ fault in each FIFO (a write pointer that stalls once, a read pointer that stalls
 drains the higher lane first failed ``a_dump_order`` in ``lane_dump_order``, each in lite on
 ``amber``.
 
-These were not proved: the asynchronous FIFO across a flush, progress within a bound for the FIFOs
-and the dump queue, the code fetch unit's use of three picks with two pointers, the ownership of the
-channel manager's jobs, and the acquisition controller's side of the bank ownership, whose hold the
-snapshot proof assumes. The pick proof copies the code generator's pointer rule into its harness,
-so a change to that rule is caught only by ``a_wait_bound`` in simulation.
+The channel manager proofs take every input of the manager free, host commands, jobs, search
+results and loss events included, so a result can arrive for any channel and generation at any
+time. The channel states are the ownership record of a channel. A host start and a search job's
+start are accepted only on an inactive channel, so a channel that waits for or is in a reacquisition
+search cannot be taken by either. The wait proof uses a build package of its own in ``formal/`` with
+one lane of four channels, because PDR had not finished the bound at 16 channels after 200 s. Its
+bound counts picks, not cycles, since a pick waits for the acquisition engine. In simulation the
+same properties are concurrent assertions in ``kg_mgr_chk``. Planted faults in a copy of the manager
+failed the proofs: a pick that leaves the channel pending failed ``a_search_disjoint`` at step 8,
+and a finished search that stays set failed ``a_search_release`` at step 10. Under the simulator the
+same two faults failed ``a_search_disjoint`` and ``a_search_release`` in ``mgr_reacq_all``, lite on
+``amber``. A fault that always picks the lowest channel was not shown to fail the wait proof, which
+was stopped after 400 s, nor ``a_reacq_wait`` in simulation, where no test loses lock on a channel
+again while another waits.
+
+The drain bound of the synchronous FIFO counts the cycles with ``pop_ready`` high after the followed
+entry is pushed, and their sum with the entries still ahead must stay below the depth. In simulation
+it is checked in its per-cycle form, a pop on every cycle of open output while the FIFO holds an
+entry (``a_drain_step``). A planted fault that withholds ``pop_valid`` when a push meets a single
+entry failed ``a_watch_order`` at step 2, and ``a_watch_drain`` at step 7 once the order check was
+relaxed to allow a missing head. A fault that withholds ``pop_valid`` only on a second open cycle
+with a push did not fail ``a_drain_step`` in ``mgr_job_refuse``, ``mgr_handoff_burst`` or
+``sync_queue`` under the simulator, since none of these runs met that pattern, so the check was not
+shown to fail in simulation.
+
+A proof that fails on a known design fault is listed in ``formal/known.txt``. ``formal/run.sh``
+reports it as a known failure and does not fail the target for it. ``kg_chan_mgr_release`` is listed
+there. In its trace the host releases channel 4 while a reacquisition search of that channel is
+running, and the release is decided in the same cycle in which the result unit checks the returned
+failed search (``RESULT_DECIDE``) against the channel's searching bit and generation. The check sees
+the old state, so the search is finished one cycle later and the channel is marked for release,
+although it is already inactive and free. The manager would then release it again, with a second
+stop to the lane and the loop and a second release event, which the trace does not reach. The
+stale-result check should treat a channel whose generation changes in that cycle as stale, as the
+loss path already does.
+
+These were not proved: the asynchronous FIFO across a flush, progress within a bound for the
+asynchronous FIFO and the dump queue, the code fetch unit's use of three picks with two pointers,
+the search job queue's hand-over between host jobs and reacquisition jobs, and the acquisition
+controller's side of the bank ownership, whose hold the snapshot proof assumes. The pick proof
+copies the code generator's pointer rule into its harness, so a change to that rule is caught only
+by ``a_wait_bound`` in simulation.
 
 To add a proof, you put a harness and a ``.sby`` file in ``formal/``. Set ``mode prove`` for an
 unbounded proof, or ``mode bmc`` with ``depth`` for a bounded one, since ``formal/run.sh`` reads both
