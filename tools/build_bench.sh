@@ -52,8 +52,11 @@ case $simulator in
       export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
       make_flags="$make_flags OBJCACHE=ccache"
     fi
+    # Count lines, branches and cover properties in every build, so that each run of make test writes its own
+    # coverage file. COVERAGE_CONFIG names the files whose lines are left uncounted
+    coverage=(--coverage-line --coverage-user ${COVERAGE_CONFIG:-})
     timed verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-      -O1 --output-split 4000 -MAKEFLAGS "$make_flags" --top-module "$top" -f "$list" \
+      -O1 --output-split 4000 -MAKEFLAGS "$make_flags" "${coverage[@]}" --top-module "$top" -f "$list" \
       -Mdir "$dir/obj" -j "$jobs" > "$dir/build.log" 2>&1
     status=$?
     ;;

@@ -52,7 +52,7 @@ else
     verilator)
       # Verilator takes seeds below 2^31 only
       "${timed[@]}" "$bench_dir/obj/V$top" "+test=$test_name" "+seed_name=$seed_name" "+verilator+seed+$((seed % 2147483646 + 1))" \
-        +verilator+rand+reset+2 $extra > "$log" 2>&1
+        +verilator+rand+reset+2 "+verilator+coverage+file+$run_dir/coverage.dat" $extra > "$log" 2>&1
       status=$?
       ;;
     *)
