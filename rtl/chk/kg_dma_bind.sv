@@ -42,5 +42,16 @@ bind kg_raw_capture kg_dma_raw_chk u_dma_raw_chk (
     .full_pending(full_pending),
     .take        (take),
     .block_valid (block_valid),
-    .valid_bytes (valid_bytes)
+    .valid_bytes (valid_bytes),
+    .source      (source)
+);
+
+bind kg_dma kg_dma_chk u_dma_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ring_cfg   (ring_cfg),
+    .ring_status(ring_status),
+    .bvalid     (m_axi_bvalid),
+    .bready     (m_axi_bready),
+    .bresp      (m_axi_bresp)
 );

@@ -24,3 +24,14 @@ bind kg_frontend kg_frontend_blank_chk u_blank_chk (
     .sample_valid   (sample_valid),
     .blank_count    (blank_count)
 );
+
+bind kg_sample_front kg_sample_front_chk #(
+    .LEVEL_W(LEVEL_W)
+) u_sample_front_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ant_clk       (ant_clk),
+    .ant_rst_n     (ant_rst_n),
+    .fifo_level    (fifo_level),
+    .overflow_event(overflow_event)
+);

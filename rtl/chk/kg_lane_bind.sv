@@ -12,6 +12,7 @@ bind kg_lane_array kg_lane_chk u_lane_chk (
     .capture_rvalid(capture.rvalid),
     .capture_done  (capture.done),
     .capture_arm   (capture.arm),
+    .capture_sample(capture.epoch_sample),
     .cmd_ready     (cmd_update.ready),
     .loop_ready    (loop_update.ready)
 );
@@ -31,7 +32,15 @@ bind kg_lane_nco kg_lane_nco_chk u_lane_nco_chk (
     .seq_valid    (seq_valid),
     .seq_slot     (seq_slot),
     .out_last     (out_last),
-    .g_active     (g_active)
+    .g_active     (g_active),
+    .cmd_applied  (b_valid && b_cmd_apply),
+    .cmd_start    (b_cmd.op == CMD_START),
+    .cmd_stop     (b_cmd.op == CMD_STOP),
+    .cmd_move     (b_cmd.op == CMD_MOVE),
+    .cmd_late     (b_cmd_late),
+    .loop_taken   (b_loop_take),
+    .loop_late    (b_loop_late),
+    .loop_stale   (b_loop_stale)
 );
 
 bind kg_lane_accum kg_lane_store_chk u_lane_store_chk (

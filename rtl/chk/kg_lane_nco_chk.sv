@@ -18,7 +18,15 @@ module kg_lane_nco_chk
     input logic  seq_valid,
     input slot_t seq_slot,
     input logic  out_last,
-    input logic  g_active
+    input logic  g_active,
+    input logic  cmd_applied,
+    input logic  cmd_start,
+    input logic  cmd_stop,
+    input logic  cmd_move,
+    input logic  cmd_late,
+    input logic  loop_taken,
+    input logic  loop_late,
+    input logic  loop_stale
 );
 
   // Accept only into an empty pending register
@@ -45,5 +53,37 @@ module kg_lane_nco_chk
   // Dump only active channels
   a_dump_active :
   assert property (@(posedge clk) disable iff (!rst_n) out_last |-> g_active);
+
+  // Apply every update kind on time and late
+  c_start_on_time :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_applied && cmd_start && !cmd_late);
+
+  c_start_late :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_applied && cmd_start && cmd_late);
+
+  c_stop_on_time :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_applied && cmd_stop && !cmd_late);
+
+  c_stop_late :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_applied && cmd_stop && cmd_late);
+
+  c_move_on_time :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_applied && cmd_move && !cmd_late);
+
+  c_move_late :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_applied && cmd_move && cmd_late);
+
+  c_loop_on_time :
+  cover property (@(posedge clk) disable iff (!rst_n) loop_taken && !loop_late);
+
+  c_loop_late :
+  cover property (@(posedge clk) disable iff (!rst_n) loop_taken && loop_late);
+
+  // Apply a command and a loop update on one sample
+  c_command_and_loop :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_applied && loop_taken);
+
+  c_stale_generation :
+  cover property (@(posedge clk) disable iff (!rst_n) loop_stale);
 
 endmodule

@@ -261,5 +261,18 @@ module kg_loop_engine_chk
   a_quiet_after_reset :
   assert property (@(posedge clk) $past(!rst_n) |-> !update_valid && !record_valid && !loss_valid && !request_valid);
 
+  // Send an update in every loop state
+  c_state_pull_in :
+  cover property (@(posedge clk) disable iff (!rst_n) update_fire && update_payload.status.state == TRACK_PULL_IN);
+
+  c_state_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) update_fire && update_payload.status.state == TRACK_LOCKED);
+
+  c_state_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) update_fire && update_payload.status.state == TRACK_LOST);
+
+  c_loss_event :
+  cover property (@(posedge clk) disable iff (!rst_n) loss_valid && loss_ready);
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -7,7 +7,9 @@ module kg_regfile_banks_chk (
     input logic commit_start,
     input logic commit_busy,
     input logic read_grant,
-    input logic write_grant
+    input logic write_grant,
+    input logic read_request,
+    input logic write_fetch
 );
 
   // One user of the bank RAM per cycle
@@ -21,5 +23,9 @@ module kg_regfile_banks_chk (
 
   c_commit :
   cover property (@(posedge clk) disable iff (!rst_n) commit_start);
+
+  // Read and write the bank in one cycle
+  c_read_with_write :
+  cover property (@(posedge clk) disable iff (!rst_n) read_request && write_fetch);
 
 endmodule

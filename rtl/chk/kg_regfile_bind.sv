@@ -3,9 +3,13 @@
 bind kg_regfile kg_regfile_chk u_regfile_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .awvalid      (s_axil_awvalid),
     .awready      (s_axil_awready),
+    .awaddr       (s_axil_awaddr),
     .wready       (s_axil_wready),
+    .arvalid      (s_axil_arvalid),
     .arready      (s_axil_arready),
+    .araddr       (s_axil_araddr),
     .bvalid       (s_axil_bvalid),
     .bready       (s_axil_bready),
     .bresp        (s_axil_bresp),
@@ -21,6 +25,7 @@ bind kg_regfile kg_regfile_chk u_regfile_chk (
     .write_commit (write_commit),
     .irq_status   (irq_status),
     .irq_events   (irq_events),
+    .irq_clear    (irq_clear),
     .job_valid    (host_jobs.valid),
     .job_ready    (host_jobs.ready),
     .event_pop    (event_pop_pulse),
@@ -36,5 +41,7 @@ bind kg_regfile_banks kg_regfile_banks_chk u_regfile_banks_chk (
     .commit_start (commit_start),
     .commit_busy  (commit_busy),
     .read_grant   (read_grant),
-    .write_grant  (write_grant)
+    .write_grant  (write_grant),
+    .read_request (read_request),
+    .write_fetch  (write_fetch)
 );

@@ -5,9 +5,13 @@ module kg_regfile_chk
 (
     input logic                        clk,
     input logic                        rst_n,
+    input logic                        awvalid,
     input logic                        awready,
+    input logic      [AXIL_ADDR_W-1:0] awaddr,
     input logic                        wready,
+    input logic                        arvalid,
     input logic                        arready,
+    input logic      [AXIL_ADDR_W-1:0] araddr,
     input logic                        bvalid,
     input logic                        bready,
     input logic      [            1:0] bresp,
@@ -23,6 +27,7 @@ module kg_regfile_chk
     input logic                        write_commit,
     input logic      [    NUM_IRQ-1:0] irq_status,
     input logic      [    NUM_IRQ-1:0] irq_events,
+    input logic      [    NUM_IRQ-1:0] irq_clear,
     input logic                        job_valid,
     input logic                        job_ready,
     input logic                        event_pop,
@@ -74,5 +79,16 @@ module kg_regfile_chk
 
   c_refuse :
   cover property (@(posedge clk) disable iff (!rst_n) commit_refuse);
+
+  // Meet the register races of the interface
+  c_read_write_one_register :
+  cover property (@(posedge clk) disable iff (!rst_n) arvalid && arready && awvalid && awready &&
+      araddr[AXIL_ADDR_W-1:2] == awaddr[AXIL_ADDR_W-1:2]);
+
+  c_clear_with_event :
+  cover property (@(posedge clk) disable iff (!rst_n) (irq_clear & irq_events) != '0);
+
+  c_pop_with_event :
+  cover property (@(posedge clk) disable iff (!rst_n) event_pop && irq_events[IRQ_MGR_EVENT]);
 
 endmodule

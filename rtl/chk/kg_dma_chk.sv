@@ -1,0 +1,31 @@
+// DMA covers
+
+module kg_dma_chk
+  import kg_pkg::*;
+  import kg_csr_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input ring_cfg_t    [NUM_RINGS-1:0] ring_cfg,
+    input ring_status_t [NUM_RINGS-1:0] ring_status,
+    input logic                         bvalid,
+    input logic                         bready,
+    input logic         [          1:0] bresp
+);
+
+  // Fill every ring up to its read index
+  for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_ring
+    logic [RING_INDEX_W-1:0] write_next;
+
+    assign write_next = (ring_status[ring].write_index + 1'b1 == ring_cfg[ring].size) ? '0 :
+        ring_status[ring].write_index + 1'b1;
+
+    c_ring_full :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        ring_cfg[ring].enable && ring_cfg[ring].size >= RING_INDEX_W'(2) && write_next == ring_cfg[ring].read_index);
+  end
+
+  c_error_response :
+  cover property (@(posedge clk) disable iff (!rst_n) bvalid && bready && bresp != 2'b00);
+
+endmodule
