@@ -10,6 +10,7 @@ TESTS :=
 
 include $(sort $(wildcard dv/unit/*/tests.mk))
 -include dv/tb/tests.mk
+include dv/cov/coverage.mk
 
 # Runs are named test.build.seed.simulator and testbenches bench.build.simulator
 field = $(word $(1),$(subst ., ,$(2)))
@@ -40,9 +41,9 @@ ALL_BENCHES := $(foreach b,$(BENCHES),$(call bench_names,$(b)))
 
 # A testbench is rebuilt when any source or the build script changes
 BENCH_SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.v' -o -name '*.f' -o -name '*.c' \)) \
-  $(BUILD_BENCH)
+  $(BUILD_BENCH) $(COVERAGE_EXCLUDE)
 
-.PHONY: all ci lint benches test test-long elab mutants synth clean list-tests
+.PHONY: all ci lint benches test test-long coverage elab mutants synth clean list-tests
 PYTHON ?= /usr/bin/python3
 export PYTHON
 
@@ -56,6 +57,7 @@ timed_step = /usr/bin/time -f "$(1) took %e s wall, %U s user and %S s system cp
 ci:
 	@+$(call timed_step,lint)
 	@+$(call timed_step,test)
+	@+$(call timed_step,coverage)
 	@+$(call timed_step,elab)
 	@+$(call timed_step,mutants)
 

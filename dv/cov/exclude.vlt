@@ -1,0 +1,10 @@
+`verilator_config
+
+// Testbenches and models are not design
+coverage_off -file "*dv/*"
+
+// Bound checkers hold assertions and cover properties, and their cover properties are counted
+coverage_off -file "*rtl/chk/*"
+
+// Behavioral models of the memory macros, which layout replaces with the macros themselves
+coverage_off -file "*rtl/macros/*"
