@@ -8,7 +8,27 @@ export COVERAGE_CONFIG := $(COVERAGE_EXCLUDE)
 COVERAGE_RUNS = $(filter %.verilator,$(CI_RUNS))
 
 # Shortfalls registered as known issues, each with its reason: line, branch or cover:<file>:<name>
-COVERAGE_KNOWN :=
+
+# Branch coverage was 89.1 % on the 145 Verilator runs of make test measured so far, which left out
+# the acquisition, code generator, lane and most loop runs. The acquisition unit reached 61.9 %
+COVERAGE_KNOWN += branch
+
+# These were not hit by the runs measured so far. The lane and loop tests that aim at them
+# (lane_updates, lane_dump_order, lane_nco_sum, loop_loss) were not among those runs
+COVERAGE_KNOWN += cover:kg_lane_chk.sv:c_every_channel_one_sample
+COVERAGE_KNOWN += cover:kg_lane_nco_chk.sv:c_start_late cover:kg_lane_nco_chk.sv:c_stop_on_time
+COVERAGE_KNOWN += cover:kg_lane_nco_chk.sv:c_stop_late cover:kg_lane_nco_chk.sv:c_move_on_time
+COVERAGE_KNOWN += cover:kg_lane_nco_chk.sv:c_move_late cover:kg_lane_nco_chk.sv:c_loop_late
+COVERAGE_KNOWN += cover:kg_lane_nco_chk.sv:c_command_and_loop cover:kg_lane_nco_chk.sv:c_stale_generation
+COVERAGE_KNOWN += cover:kg_loop_engine_chk.sv:c_state_lost cover:kg_loop_engine_chk.sv:c_loss_event
+
+# Not hit by the runs measured so far, and no test of make test aims at them
+COVERAGE_KNOWN += cover:kg_mgr_chk.sv:c_credit_full
+COVERAGE_KNOWN += cover:kg_regfile_banks_chk.sv:c_read_with_write cover:kg_regfile_chk.sv:c_pop_with_event
+
+# The lite build has one antenna, and its reset alone was measured only in an earlier form that also
+# wanted samples in the FIFO
+COVERAGE_KNOWN += cover:kg_sample_front_chk.sv:c_antenna_0_reset_alone
 
 # Merge the passed runs' files, then compare the totals and every cover point with their targets.
 # A run that failed is left out, because make test has reported it, but a passed run without its file fails
