@@ -9,7 +9,7 @@ COVERAGE_RUNS = $(filter %.verilator,$(CI_RUNS))
 
 # Shortfalls registered as known issues, each with its reason: line, branch or cover:<file>:<name>
 
-# Branch coverage was 89.1 % on the 145 Verilator runs of make test measured so far, which left out
+# Branch coverage was 89.5 % on the 145 Verilator runs of make test measured so far, which left out
 # the acquisition, code generator, lane and most loop runs. The acquisition unit reached 61.9 %
 COVERAGE_KNOWN += branch
 
