@@ -461,9 +461,9 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the packages it uses, checks that every tool is on ``PATH`` and runs ``make ci``
-(lint, test, elab and mutants) with one job per core. It fails on a missing tool, a testbench that
-does not build, a run that crashes or ends without its closing line, and a mutant that survives and is
-not listed in ``dv/mutants/open.tsv``. It runs with an empty ``HOME``.
+(lint, test, coverage, elab and mutants) with one job per core. It fails on a missing tool, a testbench that
+does not build, a run that crashes or ends without its closing line, a coverage shortfall that is not
+registered, and a mutant that survives and is not listed in ``dv/mutants/open.tsv``. It runs with an empty ``HOME``.
 
 ``make test`` keeps every unit test in both builds under both simulators and every top-level test in
 both builds in the simulator. A few testbenches run for minutes under Verilator where the simulator
@@ -573,7 +573,8 @@ machine, passed in 1,657 s of wall time. The table gives its steps.
 
 After that run, the survey top left ``make test`` under Verilator (``top_CI_BUILDS_verilator``). This
 takes out 17 runs of 12.0 min and the 20.9 min build, so ``make ci`` now needs about 141 min of
-processor time, about 71 min of wall time on a 2-core machine of its own. This figure is computed
+processor time, about 71 min of wall time on a 2-core machine of its own, before the coverage
+counters (see "Coverage cost"). This figure is computed
 from the run above and was not measured on two cores. A run held to two of the shared machine's
 cores with ``taskset`` was stopped unfinished after 117 minutes, because other work left it less
 than one core.
@@ -715,12 +716,232 @@ filter, the C/N0 estimator, the channel manager's move check and the acquisition
 after every long run above except ``top_sustained``. They keep every result bit for bit by design, and their own unit tests
 and ``top_track`` passed on them, but the long runs were not repeated on them.
 
+Coverage
+--------
+
+The simulator counts no line or branch coverage, so coverage comes from the Verilator runs of
+``make test``. Every Verilator testbench is built with line, branch and cover-property counters, and
+each run writes ``coverage.dat`` into its own run folder. ``make coverage``, which ``make ci`` runs
+after ``make test``, merges the files of the passed Verilator runs with ``verilator_coverage`` and
+``dv/cov/report.py`` prints the line and branch coverage of each unit (the folder under ``rtl/``)
+and in total, the files with the most uncovered lines and the hit count of every cover point. The
+uncovered lines of every file are written to ``build/make/coverage/missed.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Measure
+     - What is counted
+   * - Lines
+     - Every source line that Verilator places in a coverage point of the RTL. A line is covered when
+       every point that holds it has been hit in at least one run, build or instance
+   * - Branches
+     - Verilator's branch points, which are the two arms of every ``if`` and of every conditional
+       operator. Case items are counted as lines
+   * - Cover points
+     - Every ``cover property`` in a bound checker, named by its scope inside the checker. Verilator
+       merges the copies of a cover point in a generate loop into one count, so a cover point that
+       must be hit once per ring or antenna is written out once per ring or antenna
+
+The target is 90 % of lines and 90 % of branches in total, and at least one hit of every cover
+point. The step fails when a passed run left no coverage file, when a line of a coverage file or of
+the exclusion file cannot be read, when ``verilator_coverage`` fails, and on a shortfall that is not
+registered. A shortfall is registered as a known issue in ``dv/cov/coverage.mk``
+(``COVERAGE_KNOWN``, with ``line``, ``branch`` or ``cover:<file>:<name>`` and a reason above it),
+and the report then prints it as ``KNOWN ISSUE`` and the requirement as not met without failing the
+step.
+
+Every exclusion is a ``coverage_off`` line of ``dv/cov/exclude.vlt`` with its reason in a comment
+above it. The build passes the file to Verilator, so excluded files carry no counters, and the report
+applies it again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Excluded
+     - Reason
+   * - ``dv/``
+     - Testbenches and models are not design
+   * - ``rtl/chk/``
+     - Bound checkers hold assertions and cover properties. Their cover points are counted, their
+       lines are not
+   * - ``rtl/macros/``
+     - Behavioral models of the memory macros, which layout replaces with the macros themselves
+   * - Lines 27 to 59 of ``rtl/common/kg_ram_1p.sv``
+     - The functions that choose the macro tiling run only at elaboration. The line numbers must be
+       kept in step with the file
+
+Coverage cover points
+~~~~~~~~~~~~~~~~~~~~~
+
+The cover points of the plan are placed in these checkers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Checker and name
+   * - Each reset alone in mid-traffic
+     - ``kg_sample_front_chk``: ``c_core_reset_alone``, ``c_antenna_0_reset_alone``,
+       ``g_second.c_antenna_1_reset_alone``
+   * - A one-cycle core reset
+     - ``kg_sample_front_chk``: ``c_core_reset_one_cycle``
+   * - FIFO overflow and underrun
+     - ``kg_sample_front_chk``: ``c_antenna_0_overflow``, ``g_second.c_antenna_1_overflow``,
+       ``kg_frontend_chk``: ``g_pairing.c_underrun``
+   * - Every update kind on time and late
+     - ``kg_lane_nco_chk``: ``c_start_on_time``, ``c_start_late`` and the same for STOP, MOVE and the
+       loop update (``c_loop_on_time``, ``c_loop_late``)
+   * - A command and a loop update on one sample, a stale generation
+     - ``kg_lane_nco_chk``: ``c_command_and_loop``, ``c_stale_generation``
+   * - Every channel dumping on one sample
+     - ``kg_lane_chk``: ``c_every_channel_one_sample``, all channels of the build taken in a row for
+       one sample
+   * - A code epoch on a measurement sample
+     - ``kg_lane_chk``: ``c_epoch_on_measurement``
+   * - Every ring full, an error response
+     - ``kg_dma_chk``: ``c_meas_ring_full``, ``c_track_ring_full``, ``c_raw_ring_full`` (the write
+       index one short of the read index), ``c_error_response``
+   * - Raw capture of each source
+     - ``kg_dma_raw_chk``: ``c_fifo_block``, ``c_decimated_block``
+   * - Register races of the interface
+     - ``kg_regfile_chk``: ``c_read_write_one_register``, ``c_clear_with_event``,
+       ``c_pop_with_event`` and ``c_refuse`` (commit while busy), ``kg_regfile_banks_chk``:
+       ``c_read_with_write``
+   * - Every loop state
+     - ``kg_loop_engine_chk``: ``c_state_pull_in``, ``c_state_locked``, ``c_state_lost`` (an update
+       in that state) and ``c_loss_event``
+
+The races of the interface document that do not involve the register interface (code-store grants,
+loop-engine input order, the channel manager's sources) have no cover point of their own. Their
+tests are listed under "Tests".
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+``make coverage`` has not yet run over a whole ``make test``. The figures below come from 145 of
+the 291 Verilator runs of ``make test`` (every top-level run in lite and the unit runs of the
+synchronizer, timing unit, register file, channel manager, measurement latch, loop arithmetic,
+front end and DMA, and a few loop runs), merged and reported by the same commands on the shared
+machine. The acquisition, code generator, lane and most loop runs were left out for lack of time,
+so the acquisition unit is measured by the top-level runs alone. The cover points were counted
+before ``06527c4``, which gave each ring and antenna a cover point of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``acq``
+     - 679 of 990 (68.6 %)
+     - 224 of 362 (61.9 %)
+   * - ``codegen``
+     - 365 of 372 (98.1 %)
+     - 162 of 168 (96.4 %)
+   * - ``common``
+     - 78 of 78 (100 %)
+     - 42 of 42 (100 %)
+   * - ``dma``
+     - 234 of 236 (99.2 %)
+     - 99 of 100 (99.0 %)
+   * - ``frontend``
+     - 275 of 282 (97.5 %)
+     - 117 of 122 (95.9 %)
+   * - ``lane``
+     - 512 of 538 (95.2 %)
+     - 149 of 166 (89.8 %)
+   * - ``loop``
+     - 661 of 679 (97.3 %)
+     - 336 of 344 (97.7 %)
+   * - ``meas``
+     - 130 of 132 (98.5 %)
+     - 36 of 36 (100 %)
+   * - ``mgr``
+     - 857 of 869 (98.6 %)
+     - 239 of 246 (97.2 %)
+   * - ``regfile``
+     - 572 of 574 (99.7 %)
+     - 88 of 90 (97.8 %)
+   * - ``sync``
+     - 174 of 176 (98.9 %)
+     - 75 of 76 (98.7 %)
+   * - ``top``
+     - 23 of 23 (100 %)
+     - 2 of 2 (100 %)
+   * - Total
+     - 4,560 of 4,949 (92.1 %)
+     - 1,569 of 1,754 (89.5 %)
+
+Branch coverage is below its 90 % target, so the coverage requirement is not met on these runs. The
+shortfall is registered in ``dv/cov/coverage.mk``, and ``make coverage`` reports it as a known issue.
+Of the 44 cover points, 29 were hit. The 15 that were not are registered there too. Eleven of them
+belong to tests that were not among the runs (``lane_updates``, ``lane_dump_order``,
+``lane_nco_sum`` and ``loop_loss``). No test of ``make test`` aims at three of them: a full credit
+count in the channel manager (``c_credit_full``), a bank read meeting a bank write
+(``c_read_with_write``) and an ``EVENT_POP`` in the cycle of a new manager event
+(``c_pop_with_event``). The last is the reset of the single lite antenna alone, which was measured
+only in an earlier form that also wanted samples in the FIFO.
+
+The largest uncovered areas are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - File
+     - Lines missed
+     - Why
+   * - ``rtl/acq/kg_acq_ctrl.sv``
+     - 78 of 174
+     - The acquisition tests did not run, and the top-level runs of ``make test`` search no job
+   * - ``rtl/acq/kg_acq_snapshot.sv``, ``kg_acq_tracker.sv``, ``kg_acq_backend.sv``,
+       ``kg_acq_chip_fetch.sv``, ``kg_acq_array.sv``, ``kg_acq_cells.sv``
+     - 48, 41, 38, 34, 21 and 15
+     - The same
+   * - ``rtl/lane/kg_lane_nco.sv``
+     - 13 of 305
+     - Late, STOP and MOVE updates, which the lane tests drive and which did not run
+   * - ``rtl/loop/kg_loop_track.sv``
+     - 11 of 253
+     - Loss of lock and side-peak steps, which ``loop_loss`` and ``loop_sidepeak`` drive
+
+Coverage cost
+~~~~~~~~~~~~~
+
+The counters were measured on two testbenches built side by side in lite, with and without them and
+without ccache, and on the lite top against a build of another branch without them made at the same
+time on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Testbench
+     - Without counters, processor time
+     - With counters, processor time
+   * - ``meas``, lite
+     - 51 s
+     - 60 s
+   * - ``loop``, lite
+     - 151 s
+     - 166 s
+   * - ``top``, lite
+     - 1,111 s (another branch)
+     - 1,079 s
+
+The counters add about a tenth to the processor time of a unit testbench build and nothing that
+could be seen on the top level, whose build is most of the Verilator build time. The runs
+``meas_latch`` and ``loop_burst`` took under a second either way, and the cost of the counters at
+run time was not measured on a longer run. Merging the 145 coverage files took 4.5 s and the report
+0.8 s. Counting the builds at a tenth more, coverage adds about 5 minutes of processor time to
+``make ci``, about 3 minutes of wall time on a 2-core machine, plus the unmeasured run-time cost.
+
 Not run yet
 -----------
 
-Line and branch coverage, formal proofs, synthesis at full size and layout are not part of this
-release's checks. The cover points planned for coverage are these: every reset alone in mid-traffic,
-a one-cycle core reset, FIFO overflow and underrun, every update kind on time and late, a command and
-a loop update on one sample, a stale generation, every channel dumping on one sample, a code epoch on
-a measurement sample, every ring full, an error response, raw capture of each source, every register
-race of the interface document, and every loop state (pull-in, locked, lost).
+Formal proofs, synthesis at full size and layout are not part of this release's checks.
