@@ -879,13 +879,19 @@ before ``06527c4``, which gave each ring and antenna a cover point of its own.
 
 Branch coverage is below its 90 % target, so the coverage requirement is not met on these runs. The
 shortfall is registered in ``dv/cov/coverage.mk``, and ``make coverage`` reports it as a known issue.
-Of the 44 cover points, 29 were hit. The 15 that were not are registered there too. Eleven of them
-belong to tests that were not among the runs (``lane_updates``, ``lane_dump_order``,
-``lane_nco_sum`` and ``loop_loss``). No test of ``make test`` aims at three of them: a full credit
-count in the channel manager (``c_credit_full``), a bank read meeting a bank write
-(``c_read_with_write``) and an ``EVENT_POP`` in the cycle of a new manager event
-(``c_pop_with_event``). The last is the reset of the single lite antenna alone, which was measured
-only in an earlier form that also wanted samples in the FIFO.
+The cover points are not all hit either, so that part of the requirement is not met.
+Of the 44 cover points, 29 were hit. Eleven of those not hit belong to tests that were not among the
+runs (``lane_updates``, ``lane_dump_order``, ``lane_nco_sum`` and ``loop_loss``). No test of
+``make test`` aims at three of them: a full credit count in the channel manager
+(``c_credit_full``), a bank read meeting a bank write (``c_read_with_write``) and an ``EVENT_POP``
+in the cycle of a new manager event (``c_pop_with_event``). The last was the reset of the single
+lite antenna alone in an earlier form that also wanted samples in the FIFO.
+
+After ``06527c4`` the DMA and the front-end reset and rate tests were run again under Verilator in
+both builds (20 runs, all passed). Every reset alone, the one-cycle core reset and the overflow of
+each antenna were hit, and so was the full measurement ring, but the tracking and raw rings were
+never full, because the DMA tests fill the measurement ring only. These two cover points and the
+fourteen above are registered in ``dv/cov/coverage.mk``.
 
 The largest uncovered areas are these:
 

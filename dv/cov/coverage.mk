@@ -26,9 +26,8 @@ COVERAGE_KNOWN += cover:kg_loop_engine_chk.sv:c_state_lost cover:kg_loop_engine_
 COVERAGE_KNOWN += cover:kg_mgr_chk.sv:c_credit_full
 COVERAGE_KNOWN += cover:kg_regfile_banks_chk.sv:c_read_with_write cover:kg_regfile_chk.sv:c_pop_with_event
 
-# The lite build has one antenna, and its reset alone was measured only in an earlier form that also
-# wanted samples in the FIFO
-COVERAGE_KNOWN += cover:kg_sample_front_chk.sv:c_antenna_0_reset_alone
+# The DMA tests fill the measurement ring only, and no top-level test of make test fills a ring
+COVERAGE_KNOWN += cover:kg_dma_chk.sv:c_track_ring_full cover:kg_dma_chk.sv:c_raw_ring_full
 
 # Merge the passed runs' files, then compare the totals and every cover point with their targets.
 # A run that failed is left out, because make test has reported it, but a passed run without its file fails
