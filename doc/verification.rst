@@ -822,13 +822,13 @@ tests are listed under "Tests".
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` has not yet run over a whole ``make test``. The figures below come from 145 of
-the 291 Verilator runs of ``make test`` (every top-level run in lite and the unit runs of the
-synchronizer, timing unit, register file, channel manager, measurement latch, loop arithmetic,
-front end and DMA, and a few loop runs), merged and reported by the same commands on the shared
-machine. The acquisition, code generator, lane and most loop runs were left out for lack of time,
-so the acquisition unit is measured by the top-level runs alone. The cover points were counted
-before ``06527c4``, which gave each ring and antenna a cover point of its own.
+``make coverage`` has not yet run over a whole ``make test``. The figures below come from 211 of
+the 291 Verilator runs of ``make test``, merged and reported by the same commands on the shared
+machine. They hold every top-level run in lite and every unit run except those of the acquisition
+engine, its array and control (``acq_*``), the code generator and the lane in survey, which were
+left out for lack of time. The acquisition unit is therefore measured by the top-level runs alone.
+The cover points were counted before ``06527c4``, which gave each ring and antenna a cover point of
+its own.
 
 .. list-table::
    :header-rows: 1
@@ -841,8 +841,8 @@ before ``06527c4``, which gave each ring and antenna a cover point of its own.
      - 679 of 990 (68.6 %)
      - 224 of 362 (61.9 %)
    * - ``codegen``
-     - 365 of 372 (98.1 %)
-     - 162 of 168 (96.4 %)
+     - 366 of 372 (98.4 %)
+     - 163 of 168 (97.0 %)
    * - ``common``
      - 78 of 78 (100 %)
      - 42 of 42 (100 %)
@@ -853,11 +853,11 @@ before ``06527c4``, which gave each ring and antenna a cover point of its own.
      - 275 of 282 (97.5 %)
      - 117 of 122 (95.9 %)
    * - ``lane``
-     - 512 of 538 (95.2 %)
-     - 149 of 166 (89.8 %)
+     - 525 of 538 (97.6 %)
+     - 162 of 166 (97.6 %)
    * - ``loop``
-     - 661 of 679 (97.3 %)
-     - 336 of 344 (97.7 %)
+     - 670 of 679 (98.7 %)
+     - 341 of 344 (99.1 %)
    * - ``meas``
      - 130 of 132 (98.5 %)
      - 36 of 36 (100 %)
@@ -874,15 +874,13 @@ before ``06527c4``, which gave each ring and antenna a cover point of its own.
      - 23 of 23 (100 %)
      - 2 of 2 (100 %)
    * - Total
-     - 4,560 of 4,949 (92.1 %)
-     - 1,569 of 1,754 (89.5 %)
+     - 4,583 of 4,949 (92.6 %)
+     - 1,588 of 1,754 (90.5 %)
 
-Branch coverage is below its 90 % target, so the coverage requirement is not met on these runs. The
-shortfall is registered in ``dv/cov/coverage.mk``, and ``make coverage`` reports it as a known issue.
-The cover points are not all hit either, so that part of the requirement is not met.
-Of the 44 cover points, 29 were hit. Eleven of those not hit belong to tests that were not among the
-runs (``lane_updates``, ``lane_dump_order``, ``lane_nco_sum`` and ``loop_loss``). No test of
-``make test`` aims at three of them: a full credit count in the channel manager
+Both totals meet their 90 % target on these runs, but the cover points do not, so the coverage
+requirement is not met. Of the 44 cover points, 38 were hit. Two lane update kinds (a STOP on time
+and a late MOVE) were not hit by the lite lane runs, and the survey lane runs were not measured. No
+test of ``make test`` aims at three more: a full credit count in the channel manager
 (``c_credit_full``), a bank read meeting a bank write (``c_read_with_write``) and an ``EVENT_POP``
 in the cycle of a new manager event (``c_pop_with_event``). The last was the reset of the single
 lite antenna alone in an earlier form that also wanted samples in the FIFO.
@@ -891,7 +889,8 @@ After ``06527c4`` the DMA and the front-end reset and rate tests were run again 
 both builds (20 runs, all passed). Every reset alone, the one-cycle core reset and the overflow of
 each antenna were hit, and so was the full measurement ring, but the tracking and raw rings were
 never full, because the DMA tests fill the measurement ring only. These two cover points and the
-fourteen above are registered in ``dv/cov/coverage.mk``.
+five above are registered in ``dv/cov/coverage.mk``, and ``make coverage`` reports them as known
+issues.
 
 The largest uncovered areas are these:
 
@@ -904,17 +903,15 @@ The largest uncovered areas are these:
      - Why
    * - ``rtl/acq/kg_acq_ctrl.sv``
      - 78 of 174
-     - The acquisition tests did not run, and the top-level runs of ``make test`` search no job
+     - The acquisition unit runs were not measured, and the top-level runs of ``make test`` search no
+       job
    * - ``rtl/acq/kg_acq_snapshot.sv``, ``kg_acq_tracker.sv``, ``kg_acq_backend.sv``,
        ``kg_acq_chip_fetch.sv``, ``kg_acq_array.sv``, ``kg_acq_cells.sv``
      - 48, 41, 38, 34, 21 and 15
      - The same
-   * - ``rtl/lane/kg_lane_nco.sv``
-     - 13 of 305
-     - Late, STOP and MOVE updates, which the lane tests drive and which did not run
-   * - ``rtl/loop/kg_loop_track.sv``
-     - 11 of 253
-     - Loss of lock and side-peak steps, which ``loop_loss`` and ``loop_sidepeak`` drive
+   * - ``rtl/lane/kg_lane_replica.sv``
+     - 8 of 91
+     - Not examined
 
 Coverage cost
 ~~~~~~~~~~~~~
@@ -943,8 +940,7 @@ time on the shared machine.
 The counters add about a tenth to the processor time of a unit testbench build and nothing that
 could be seen on the top level, whose build is most of the Verilator build time. The runs
 ``meas_latch`` and ``loop_burst`` took under a second either way, and the cost of the counters at
-run time was not measured on a longer run. Merging the 145 coverage files took 4.5 s and the report
-0.8 s. Counting the builds at a tenth more, coverage adds about 5 minutes of processor time to
+run time was not measured on a longer run. Merging 145 coverage files took 4.5 s and the report 0.8 s. Counting the builds at a tenth more, coverage adds about 5 minutes of processor time to
 ``make ci``, about 3 minutes of wall time on a 2-core machine, plus the unmeasured run-time cost.
 
 Not run yet

@@ -9,18 +9,8 @@ COVERAGE_RUNS = $(filter %.verilator,$(CI_RUNS))
 
 # Shortfalls registered as known issues, each with its reason: line, branch or cover:<file>:<name>
 
-# Branch coverage was 89.5 % on the 145 Verilator runs of make test measured so far, which left out
-# the acquisition, code generator, lane and most loop runs. The acquisition unit reached 61.9 %
-COVERAGE_KNOWN += branch
-
-# These were not hit by the runs measured so far. The lane and loop tests that aim at them
-# (lane_updates, lane_dump_order, lane_nco_sum, loop_loss) were not among those runs
-COVERAGE_KNOWN += cover:kg_lane_chk.sv:c_every_channel_one_sample
-COVERAGE_KNOWN += cover:kg_lane_nco_chk.sv:c_start_late cover:kg_lane_nco_chk.sv:c_stop_on_time
-COVERAGE_KNOWN += cover:kg_lane_nco_chk.sv:c_stop_late cover:kg_lane_nco_chk.sv:c_move_on_time
-COVERAGE_KNOWN += cover:kg_lane_nco_chk.sv:c_move_late cover:kg_lane_nco_chk.sv:c_loop_late
-COVERAGE_KNOWN += cover:kg_lane_nco_chk.sv:c_command_and_loop cover:kg_lane_nco_chk.sv:c_stale_generation
-COVERAGE_KNOWN += cover:kg_loop_engine_chk.sv:c_state_lost cover:kg_loop_engine_chk.sv:c_loss_event
+# Not hit by the lite lane runs. The survey lane runs were not measured
+COVERAGE_KNOWN += cover:kg_lane_nco_chk.sv:c_stop_on_time cover:kg_lane_nco_chk.sv:c_move_late
 
 # Not hit by the runs measured so far, and no test of make test aims at them
 COVERAGE_KNOWN += cover:kg_mgr_chk.sv:c_credit_full
