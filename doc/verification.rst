@@ -737,7 +737,7 @@ other than the followed one the other value.
      - A release request waits only on an active channel (``a_release_active``, which the checker
        holds in ``a_pending_active``)
      - unbounded (PDR)
-     - fails at step 10, known issue, 30 s
+     - pass, 15 s, after the fix described below (failed at step 10 before it)
 
 The times come from runs of ``make formal`` on the shared 8-core machine. The synchronous FIFO and
 channel manager rows come from a run that took 172 s in all, 70 s of it in the channel manager's
@@ -817,16 +817,16 @@ with a push did not fail ``a_drain_step`` in ``mgr_job_refuse``, ``mgr_handoff_b
 ``sync_queue`` under the simulator, since none of these runs met that pattern, so the check was not
 shown to fail in simulation.
 
-A proof that fails on a known design fault is listed in ``formal/known.txt``. ``formal/run.sh``
-reports it as a known failure and does not fail the target for it. ``kg_chan_mgr_release`` is listed
-there. In its trace the host releases channel 4 while a reacquisition search of that channel is
-running, and the release is decided in the same cycle in which the result unit checks the returned
-failed search (``RESULT_DECIDE``) against the channel's searching bit and generation. The check sees
-the old state, so the search is finished one cycle later and the channel is marked for release,
-although it is already inactive and free. The manager would then release it again, with a second
-stop to the lane and the loop and a second release event, which the trace does not reach. The
-stale-result check should treat a channel whose generation changes in that cycle as stale, as the
-loss path already does.
+A proof that fails on a known design fault is listed in ``formal/known.txt``, and
+``formal/run.sh`` then reports it as a known failure without failing the target. The list is empty.
+``kg_chan_mgr_release`` failed until the fault it found was fixed. In its trace the host releases
+channel 4 while a reacquisition search of that channel is running, and the release is decided in the
+same cycle in which the result unit checks the returned failed search (``RESULT_DECIDE``) against
+the channel's searching bit and generation. The check saw the old state, so the search finished one
+cycle later and marked the channel for release, although it was already inactive and free, and the
+manager would have released it a second time. The manager now marks a channel for release on a
+failed search only while the channel's searching bit is still set, which the host's command clears.
+The proof passes on the fixed manager. No simulation test reaches this race.
 
 These were not proved: the asynchronous FIFO across a flush, progress within a bound for the
 asynchronous FIFO and the dump queue, the code fetch unit's use of three picks with two pointers,

@@ -699,9 +699,10 @@ module kg_chan_mgr
           reacq_pending[c] <= 1'b0;
           reacq_search[c]  <= 1'b1;
         end
+        // Drop a failed search's release when a host command took the channel as the result was decided
         if (search_done && int'(search_channel) == c) begin
           reacq_search[c] <= 1'b0;
-          if (result_release) release_pending[c] <= 1'b1;
+          if (result_release && reacq_search[c]) release_pending[c] <= 1'b1;
         end
         if (loss_current && int'(loss_event.channel) == c) begin
           if (!reacquire[c]) release_pending[c] <= 1'b1;
