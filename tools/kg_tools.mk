@@ -15,3 +15,10 @@ RUN_TEST := tools/run_test.sh
 # Synthesis of one build at the slow corner, and its report reader
 SYNTH_RUN = $(SYNTHESIS_CMD) tools/synth.tcl
 SYNTH_REPORT := tools/synth_report.py
+
+# Layout: the router runs the stock flow in place of OpenROAD
+ROUTER_EXE = $(shell command -v $(ROUTER_CMD))
+EQUIVALENCE_RUN := tools/pnr_eqcheck.sh
+GATE_SIM_FLAGS := -nospecify
+PNR_RUN = SYNTH_RUN="$(SYNTH_RUN)" SYNTH_REPORT=$(SYNTH_REPORT) ROUTER_EXE=$(ROUTER_EXE) EQUIVALENCE_RUN=$(EQUIVALENCE_RUN) \
+  RUN_TEST=$(RUN_TEST) PRIMARY_SIMULATOR=$(PRIMARY_SIMULATOR) GATE_SIM_FLAGS=$(GATE_SIM_FLAGS) pnr/run.sh
