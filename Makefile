@@ -42,7 +42,7 @@ ALL_BENCHES := $(foreach b,$(BENCHES),$(call bench_names,$(b)))
 BENCH_SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.v' -o -name '*.f' -o -name '*.c' \)) \
   $(BUILD_BENCH)
 
-.PHONY: all ci lint benches test test-long elab mutants synth clean list-tests
+.PHONY: all ci lint benches test test-long elab mutants synth pnr clean list-tests
 PYTHON ?= /usr/bin/python3
 export PYTHON
 
@@ -176,6 +176,12 @@ synth:
 	  syn/$(SYNTH_TOP).sdc $(OUT)/synth $(SYNTH_THREADS) > $(OUT)/synth/synth.log 2>&1 || \
 	  { tail -n 30 $(OUT)/synth/synth.log; exit 1; }
 	@$(PYTHON) $(SYNTH_REPORT) $(OUT)/synth/synth.log
+
+# Layout of the reduced survey build, outside CI
+PNR_CORES ?= 2
+
+pnr:
+	@SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" PNR_CORES=$(PNR_CORES) $(PNR_RUN)
 
 clean:
 	rm -rf build

@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+"""Layout checks of the reduced survey build."""
+
+import argparse
+import glob
+import os
+import re
+import sys
+
+CORNERS = {"WC": "slow", "BC": "fast"}
+CHECKS = {"max": "setup", "min": "hold"}
+SLACK = re.compile(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)")
+ELAPSED = re.compile(r"Elapsed time: (\S+)\[h:\]min:sec\. .*Peak memory: (\d+)KB")
+
+
+def read(path):
+    if not os.path.exists(path):
+        raise FileNotFoundError(f"missing report {path}")
+    with open(path) as handle:
+        return handle.read().splitlines()
+
+
+def worst_slack(path):
+    slacks = [float(match.group(1)) for match in map(SLACK.match, read(path)) if match]
+    if not slacks:
+        raise ValueError(f"no slack in {path}")
+    return min(slacks)
+
+
+def failing_endpoints(path):
+    count = 0
+    for line in read(path):
+        fields = line.split()
+        if len(fields) >= 4:
+            try:
+                count += float(fields[-1]) < 0
+            except ValueError:
+                pass
+    return count
+
+
+def drc_count(path):
+    return sum(line.strip().startswith("violation type") for line in read(path))
+
+
+def routing(path):
+    figures = {}
+    for line in read(path):
+        name, _, value = line.rpartition(" ")
+        figures[name] = int(value)
+    return figures
+
+
+def seconds(text):
+    total = 0.0
+    for part in text.split(":"):
+        total = total * 60 + float(part)
+    return total
+
+
+def step_times(log_dir):
+    steps = []
+    for path in sorted(glob.glob(os.path.join(log_dir, "*.log"))):
+        for line in read(path):
+            match = ELAPSED.search(line)
+            if match:
+                steps.append((os.path.basename(path), seconds(match.group(1)), int(match.group(2))))
+    return steps
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("reports")
+    parser.add_argument("logs")
+    args = parser.parse_args()
+
+    failures = []
+    try:
+        # Slack at each corner
+        for corner, corner_name in CORNERS.items():
+            for delay, check in CHECKS.items():
+                prefix = os.path.join(args.reports, f"6_signoff_{corner}_{delay}")
+                slack = worst_slack(prefix + "_worst.rpt")
+                failing = failing_endpoints(prefix + "_failing.rpt")
+                print(f"pnr: {check} at the {corner_name} corner ({corner}): worst slack {slack:.1f} ps, "
+                      f"{failing} failing endpoints")
+                if slack < 0:
+                    failures.append(f"{check} slack at {corner}")
+
+        # Routing and DRC
+        figures = routing(os.path.join(args.reports, "6_signoff_routing.txt"))
+        violations = drc_count(os.path.join(args.reports, "5_route_drc.rpt"))
+        print(f"pnr: {figures['signal nets']} signal nets, {figures['unrouted nets']} unrouted, "
+              f"{violations} router DRC violations")
+        if figures["unrouted nets"] or figures["signal nets"] == 0:
+            failures.append("unrouted nets")
+        if violations:
+            failures.append("DRC violations")
+    except (OSError, ValueError, KeyError) as error:
+        print(f"pnr: FAIL {error}")
+        return 1
+
+    # Run time and memory by step
+    steps = step_times(args.logs)
+    if steps:
+        for name, wall, memory in steps:
+            print(f"pnr: step {name}: {wall:.0f} s, peak {memory / 1048576:.2f} GB")
+        print(f"pnr: layout steps {sum(wall for _, wall, _ in steps) / 60:.1f} min in all, "
+              f"peak {max(memory for _, _, memory in steps) / 1048576:.2f} GB")
+
+    if failures:
+        print("pnr: FAIL " + ", ".join(failures))
+        return 1
+    print("pnr: layout checks passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

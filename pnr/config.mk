@@ -1,0 +1,34 @@
+# Reduced survey build layout
+
+PNR_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
+PNR_BUILD ?= $(PNR_ROOT)/build/pnr
+
+export PLATFORM = asap7
+export DESIGN_NAME = kg_b1c_survey
+export DESIGN_NICKNAME = kg_b1c_pnr
+
+# Netlist from synthesis, and the layout constraints
+export SYNTH_NETLIST_FILES = $(PNR_BUILD)/synth/kg_b1c_survey.v
+export SDC_FILE = $(PNR_ROOT)/syn/kg_b1c_pnr.sdc
+
+# SRAM macros of the design
+PNR_MACROS := $(basename $(notdir $(shell cat $(PNR_ROOT)/rtl/kg_macros.f)))
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# Slow and fast corners
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# Macro placement
+export MACRO_PLACE_HALO = 4 4
+
+# Report slack per corner and routing results after the final extraction
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/signoff.tcl

@@ -1,0 +1,34 @@
+# Routed layout figures
+
+set report_dir $::env(REPORTS_DIR)
+
+# Worst path and failing endpoints at each corner
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    set prefix $report_dir/6_signoff_${corner}_${delay}
+    report_checks -path_delay $delay -corner $corner -group_path_count 1 \
+      -format full_clock_expanded -fields {slew cap fanout} > ${prefix}_worst.rpt
+    report_checks -path_delay $delay -corner $corner -group_path_count 1000000 \
+      -slack_max 0 -format end > ${prefix}_failing.rpt
+  }
+}
+
+# Count signal nets and those without wires
+set signal_nets 0
+set unrouted_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted_nets
+  }
+}
+set routing [open $report_dir/6_signoff_routing.txt w]
+puts $routing "signal nets $signal_nets"
+puts $routing "unrouted nets $unrouted_nets"
+close $routing

@@ -1,0 +1,38 @@
+# Reduced survey build layout constraints
+
+set core_period 3055
+set sample_period 24438
+
+# Clocks
+create_clock -name clk_core -period $core_period [get_ports clk_core]
+create_clock -name ant0_clk -period $sample_period [get_ports ant0_clk]
+create_clock -name ant1_clk -period $sample_period [get_ports ant1_clk]
+
+# Sample clocks reach the core only through the FIFO synchronizers
+set_clock_groups -asynchronous -group {clk_core} -group {ant0_clk} -group {ant1_clk}
+
+# Resets are timed here, unlike in synthesis, because placement buffers their trees. Each reset
+# is taken as coming from a synchronizer on its own clock outside the block.
+set_input_delay -clock clk_core -max [expr {0.2 * $core_period}] [get_ports rst_core_n]
+set_input_delay -clock clk_core -min [expr {0.02 * $core_period}] [get_ports rst_core_n]
+foreach antenna {0 1} {
+  set reset_port [get_ports ant${antenna}_rst_n]
+  set_input_delay -clock ant${antenna}_clk -max [expr {0.2 * $sample_period}] $reset_port
+  set_input_delay -clock ant${antenna}_clk -min [expr {0.02 * $sample_period}] $reset_port
+}
+
+# Antenna sample buses
+foreach antenna {0 1} {
+  set sample_ports [get_ports "ant${antenna}_i* ant${antenna}_q*"]
+  set_input_delay -clock ant${antenna}_clk -max [expr {0.4 * $sample_period}] $sample_ports
+  set_input_delay -clock ant${antenna}_clk -min [expr {0.05 * $sample_period}] $sample_ports
+}
+
+# AXI, register bus, gains and interrupt take a fifth of the core period on each side
+set core_inputs [get_ports {m_axi_awready m_axi_wready m_axi_bvalid m_axi_bid* m_axi_bresp* s_axil_awvalid
+  s_axil_awaddr* s_axil_awprot* s_axil_wvalid s_axil_wdata* s_axil_wstrb* s_axil_bready s_axil_arvalid
+  s_axil_araddr* s_axil_arprot* s_axil_rready}]
+set_input_delay -clock clk_core -max [expr {0.2 * $core_period}] $core_inputs
+set_input_delay -clock clk_core -min [expr {0.02 * $core_period}] $core_inputs
+set_output_delay -clock clk_core -max [expr {0.2 * $core_period}] [all_outputs]
+set_output_delay -clock clk_core -min [expr {0.02 * $core_period}] [all_outputs]
