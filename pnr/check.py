@@ -30,7 +30,7 @@ def worst_slack(path):
 def failing_endpoints(path):
     count = 0
     for line in read(path):
-        fields = line.split()
+        fields = line.replace("(VIOLATED)", "").split()
         if len(fields) >= 4:
             try:
                 count += float(fields[-1]) < 0
