@@ -718,9 +718,11 @@ and ``top_track`` passed on them, but the long runs were not repeated on them.
 Not run yet
 -----------
 
-Line and branch coverage, formal proofs, synthesis at full size and layout are not part of this
-release's checks. The cover points planned for coverage are these: every reset alone in mid-traffic,
-a one-cycle core reset, FIFO overflow and underrun, every update kind on time and late, a command and
+Line and branch coverage, formal proofs and synthesis at full size are not part of this release's
+checks. Layout runs outside them in ``make pnr`` (``doc/layout.rst``).
+
+The cover points planned for coverage are these: every reset alone in mid-traffic, a one-cycle core
+reset, FIFO overflow and underrun, every update kind on time and late, a command and
 a loop update on one sample, a stale generation, every channel dumping on one sample, a code epoch on
 a measurement sample, every ring full, an error response, raw capture of each source, every register
 race of the interface document, and every loop state (pull-in, locked, lost).

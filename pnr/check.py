@@ -3,6 +3,7 @@
 
 import argparse
 import glob
+import json
 import os
 import re
 import sys
@@ -90,6 +91,8 @@ def main():
         # Routing and DRC
         figures = routing(os.path.join(args.reports, "6_signoff_routing.txt"))
         violations = drc_count(os.path.join(args.reports, "5_route_drc.rpt"))
+        with open(os.path.join(args.logs, "5_2_route.json")) as handle:
+            violations = max(violations, json.load(handle)["detailedroute__route__drc_errors"])
         print(f"pnr: {figures['signal nets']} signal nets, {figures['unrouted nets']} unrouted, "
               f"{violations} router DRC violations")
         if figures["unrouted nets"] or figures["signal nets"] == 0:

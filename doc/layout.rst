@@ -1,0 +1,192 @@
+Layout
+======
+
+The layout build is the survey build reduced to one correlator lane (8 channels) and a search array
+of 128 hypotheses per pass (``rtl/kg_b1c_pnr.f``, package ``rtl/build/pnr``). Everything else is as in
+the survey build: two antennas at 40.92 Msps, the full QMBOC pilot and the same SRAM macros. You take
+it from RTL to a routed layout on the ASAP7 PDK with::
+
+   make pnr
+
+The full survey build has about 1.26 million cells after synthesis, far more than the router takes
+in an hour on two cores. The reduced build has 418,609 cells and 58 SRAM macros, which is still past
+40,000 cells, so it is the reduced size that is laid out. It is laid out whole, from one flow
+configuration (``pnr/config.mk``) and one constraint file (``syn/kg_b1c_pnr.sdc``), and not unit by
+unit.
+
+Steps
+-----
+
+``make pnr`` runs ``pnr/run.sh``, which runs these steps in order and fails when any of them fails or
+cannot run. Every output goes to ``build/pnr``.
+
+#. Synthesis of the reduced build at the slow corner with ``syn/kg_b1c_survey.sdc``, as in
+   ``make synth``. The netlist is ``build/pnr/synth/kg_b1c_survey.v``.
+#. Floorplan, macro placement, placement, clock tree, global and detailed routing, and the final
+   report, by the stock OpenROAD-flow-scripts for ``asap7`` with ``pnr/config.mk``. The flow runs in
+   ``build/pnr/flow`` and its log is ``build/pnr/flow.log``.
+#. The layout checks of ``pnr/check.py`` on the flow's reports.
+#. An equivalence proof of the routed netlist (``6_final.v``) against the RTL, in
+   ``build/pnr/eqcheck``.
+#. A gate-level run of ``top_smoke`` on the synthesized netlist, started from unknown values, with
+   the output checker ``rtl/chk/kg_top_outputs_chk.sv`` bound to the top.
+
+You can set ``PNR_CORES`` (2 by default) for the synthesis threads and the flow's ``NUM_CORES``.
+``tools/README.rst`` names the tool that runs each step.
+
+Constraints
+-----------
+
+The layout constraints differ from those of synthesis only in the resets. Synthesis leaves the reset
+inputs untimed because it does not buffer their trees, while the layout times them as inputs from a
+reset synchronizer outside the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Clock
+     - Maximum input or output delay
+     - Minimum delay
+   * - ``clk_core``
+     - ``clk_core``, 3,055 ps (327.36 MHz)
+     - clock
+     - clock
+   * - ``ant0_clk``, ``ant1_clk``
+     - own, 24,438 ps (40.92 MHz), asynchronous to the core
+     - clock
+     - clock
+   * - ``ant<n>_i``, ``ant<n>_q``
+     - ``ant<n>_clk``
+     - 0.4 of the period
+     - 0.05 of the period
+   * - ``ant<n>_rst_n``
+     - ``ant<n>_clk``
+     - 0.2 of the period
+     - 0.02 of the period
+   * - ``rst_core_n``, AXI and AXI4-Lite inputs
+     - ``clk_core``
+     - 0.2 of the period
+     - 0.02 of the period
+   * - Every output
+     - ``clk_core``
+     - 0.2 of the period
+     - 0.02 of the period
+
+Floorplan
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Corners
+     - ``WC`` (slow, 0.63 V, 100 C) and ``BC`` (fast, 0.77 V, 25 C), NLDM, RVT cells
+   * - Core utilization
+     - 45 %, aspect ratio 1, 2 um core margin
+   * - Placement density
+     - 0.60
+   * - Macro placement
+     - automatic, with a 4 um halo
+   * - Routing layers
+     - M2 to M7, as the platform sets them
+
+The macros take about 79,000 um\ :sup:`2` of the 142,102 um\ :sup:`2` of cell area that synthesis
+reports, so the standard cells fill about 30 % of the rows left between them.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Passes when
+   * - Routing
+     - Every signal net with two or more pins has wires, and the router reports no DRC violation
+   * - Setup and hold
+     - The worst slack is zero or more at both corners, with propagated clocks and the parasitics
+       extracted from the routed layout
+   * - Equivalence
+     - The routed netlist is proved equal to the RTL (exit status 0)
+   * - Gate-level run
+     - ``top_smoke`` passes from unknown values, and every valid, ready, interrupt and gain output
+       is known on every core cycle after the reset is released (the write last-beat flag only
+       with its valid)
+
+Results
+-------
+
+These figures come from one run of the steps above, made step by step on the merged tree of commit
+dabf833 with the scripts of this release, on two cores of a loaded machine. The flow ran with
+``NUM_CORES=2`` and every figure below was measured by ``make pnr``'s own scripts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Result
+   * - Cells after synthesis
+     - 418,609, of which 108,474 are registers and 58 are SRAM macros (18 ``fakeram7_2048x39``,
+       18 ``fakeram7_256x34``, 8 ``fakeram7_128x64``, 8 ``fakeregfile_64x64``, 4
+       ``fakeram7_64x256``, 2 ``fakeram7_256x32``), 142,102 um\ :sup:`2`
+   * - Worst slack after synthesis (slow corner, ideal clock)
+     - -331.1 ps, in the lanes' code fetch, as in the full build
+   * - Die
+     - 568.08 by 568.08 um, 47 % of the core filled by cells and macros after routing
+   * - Cells after routing
+     - 505,217 standard cells (68,785 um\ :sup:`2`) and the 58 macros (79,405 um\ :sup:`2`),
+       without taps and fill, with 2,896 clock tree cells and 34,134 buffers and inverters from
+       timing repair
+   * - Routing
+     - 475,435 signal nets, none unrouted, 2,626,105 um of wire and 4,041,887 vias
+   * - Router DRC violations
+     - 0 after the tenth pass (33,132 after the first), and no antenna violation
+   * - Setup, slow corner (WC)
+     - met, worst slack 390.0 ps on ``clk_core``
+   * - Hold, slow corner (WC)
+     - met, worst slack 28.5 ps
+   * - Setup, fast corner (BC)
+     - met, worst slack 1,213.5 ps
+   * - Hold, fast corner (BC)
+     - not met, worst slack -2.2 ps on 4 endpoints, all write data pins (``wd_in`` bits 55, 73,
+       75 and 81) of one ``fakeram7_64x256`` in the loop engine's state rows
+       (``u_loop.u_track.u_state.u_rows``), whose Liberty hold time is 50 ps
+   * - Clock tree skew
+     - 52.7 ps (setup), 54.0 ps (hold)
+   * - Gate-level run
+     - ``top_smoke`` passed from unknown values (12 checks, 0 failed, 184 s wall), and the output
+       checker found every control output known on all 14,655 cycles after reset
+   * - Equivalence of the routed netlist
+     - not proved in this run, see below
+   * - Run time and memory
+     - synthesis 6 min 5 s wall (290 s of processor time, 2.7 GB), layout 73.3 min in all steps
+       (placement 21 min, clock tree 14 min, global routing 9 min, detailed routing 11 min, final
+       extraction and reports 11 min), at most 5.6 GB
+
+``make pnr`` therefore fails on this tree, on the fast-corner hold slack alone.
+
+Known limits
+------------
+
+* The fast-corner hold misses by 2.2 ps at the SRAM pins listed above. The flow repairs hold on
+  estimated wires after the clock tree, and the extracted wires of the routed layout take a few
+  picoseconds from these paths. A hold margin in ``pnr/config.mk`` (``HOLD_SLACK_MARGIN``) should
+  cover them, but it has not been tried, and a rerun from the clock tree takes about 45 minutes.
+* The platform's fast-corner library of simple cells has no arc group for the ``A`` to ``Y`` arcs of
+  ``XOR2`` and ``XNOR2`` cells that the slow one has (warning STA-1122, 36 times), so these arcs are
+  left out of the fast-corner timing.
+* The equivalence proof of the routed netlist was started after the layout and had not ended by the
+  time of this release. A trial proof of the synthesized netlist had no answer after 46 minutes on
+  one thread, when it was stopped to keep the memory of all jobs under 9 GB. The proof needs
+  ``golden_x: dont_care`` because the RTL reads past the end of two arrays
+  (``rtl/common/kg_ram_1r1w.sv`` and ``rtl/acq/kg_acq_snapshot.sv``), and glitches and clock
+  crossings are not checked because the design has three clocks.
+* The gate-level run uses the synthesized netlist, not the routed one, and runs without timing.
+* ``m_axi_wlast`` is unknown after reset until the DMA writer has filled its first slot, because the
+  slot lengths are data registers without reset. The output checker accepts this because the flag
+  counts only with ``m_axi_wvalid``.
+* The whole flow, from synthesis to the final report and the GDS merge, has not yet been run in one
+  ``make pnr`` call. Each step was run on its own with the same commands.
