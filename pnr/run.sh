@@ -14,6 +14,12 @@ failures=()
 step() { echo "pnr: $*"; }
 timed() { /usr/bin/time -f "%e s wall, %U s user, %M KB peak" -o "$1" "${@:2}"; }
 
+# Refuse to start without the router, which the flow would replace by its default
+if [ ! -x "${ROUTER_EXE:-}" ]; then
+  step "FAIL no router executable (ROUTER_EXE)"
+  exit 1
+fi
+
 # Synthesize the reduced build at the slow corner
 mkdir -p "$out/synth"
 step "synthesis of $top from rtl/kg_b1c_pnr.f, log in $out/synth/synth.log"
