@@ -30,5 +30,8 @@ export PLACE_DENSITY = 0.60
 # Macro placement
 export MACRO_PLACE_HALO = 4 4
 
+# The platform has no GDS for the SRAM models, so their cells stay empty in the merged GDS
+export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
+
 # Report slack per corner and routing results after the final extraction
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/signoff.tcl
