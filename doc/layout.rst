@@ -159,12 +159,16 @@ dabf833 with the scripts of this release, on two cores of a loaded machine. The 
    * - Gate-level run
      - ``top_smoke`` passed from unknown values (12 checks, 0 failed, 184 s wall), and the output
        checker found every control output known on all 14,655 cycles after reset
+   * - Merged GDS
+     - ``6_final.gds``, 582 MB, with the SRAM macros as empty cells because the platform has no GDS
+       for them. The first merge stopped at the register-file macros, and it was run again alone
+       after ``GDS_ALLOW_EMPTY`` was widened to them
    * - Equivalence of the routed netlist
      - not proved in this run, see below
    * - Run time and memory
      - synthesis 6 min 5 s wall (290 s of processor time, 2.7 GB), layout 73.3 min in all steps
        (placement 21 min, clock tree 14 min, global routing 9 min, detailed routing 11 min, final
-       extraction and reports 11 min), at most 5.6 GB
+       extraction and reports 11 min, GDS merge 4.4 min), at most 5.6 GB
 
 ``make pnr`` therefore fails on this tree, on the fast-corner hold slack alone.
 
