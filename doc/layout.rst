@@ -138,12 +138,12 @@ dabf833 with the scripts of this release, on two cores of a loaded machine. The 
      - 568.08 by 568.08 um, 47 % of the core filled by cells and macros after routing
    * - Cells after routing
      - 505,217 standard cells (68,785 um\ :sup:`2`) and the 58 macros (79,405 um\ :sup:`2`),
-       without taps and fill, with 2,896 clock tree cells and 34,134 buffers and inverters from
-       timing repair
+       without fill. The standard cells include 51,059 tap cells, 2,896 clock tree cells and 34,134
+       buffers and inverters from timing repair
    * - Routing
      - 475,435 signal nets, none unrouted, 2,626,105 um of wire and 4,041,887 vias
    * - Router DRC violations
-     - 0 after the tenth pass (33,132 after the first), and no antenna violation
+     - 0 from the sixth of ten passes on (33,132 after the first), and no antenna violation
    * - Setup, slow corner (WC)
      - met, worst slack 390.0 ps on ``clk_core``
    * - Hold, slow corner (WC)
