@@ -182,8 +182,8 @@ Known limits
 * The platform's fast-corner library of simple cells has no arc group for the ``A`` to ``Y`` arcs of
   ``XOR2`` and ``XNOR2`` cells that the slow one has (warning STA-1122, 36 times), so these arcs are
   left out of the fast-corner timing.
-* The equivalence proof of the routed netlist was started after the layout and had not ended by the
-  time of this release. A trial proof of the synthesized netlist had no answer after 46 minutes on
+* The equivalence proof of the routed netlist had no answer after about 2,000 s on one thread, when it
+  was stopped for lack of time. Its job was accepted and its search was running. A trial proof of the synthesized netlist had no answer after 46 minutes on
   one thread, when it was stopped to keep the memory of all jobs under 9 GB. The proof needs
   ``golden_x: dont_care`` because the RTL reads past the end of two arrays
   (``rtl/common/kg_ram_1r1w.sv`` and ``rtl/acq/kg_acq_snapshot.sv``), and glitches and clock
