@@ -1152,4 +1152,5 @@ run time was not measured on a longer run. Merging 145 coverage files took 4.5 s
 Not run yet
 -----------
 
-Synthesis at full size and layout are not part of this release's checks.
+Synthesis at full size is not part of this release's checks. Layout runs outside them in
+``make pnr`` (``doc/layout.rst``).
