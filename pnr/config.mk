@@ -27,6 +27,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# Repair hold with a margin, because the fast corner missed by 2.2 ps at SRAM write data pins without one
+export HOLD_SLACK_MARGIN = 20
+
 # Macro placement
 export MACRO_PLACE_HALO = 4 4
 

@@ -1,13 +1,14 @@
 // Survey top output checker bind
 
 bind kg_b1c_survey kg_top_outputs_chk #(
-    .WIDTH(9 + 2 * kg_pkg::GAIN_W)
+    .WIDTH(10 + 2 * kg_pkg::GAIN_W)
 ) u_outputs_chk (
     .clk(clk_core),
     .rst_n(rst_core_n),
     .controls({
       m_axi_awvalid,
       m_axi_wvalid,
+      m_axi_wlast,
       m_axi_bready,
       s_axil_awready,
       s_axil_wready,
@@ -17,7 +18,5 @@ bind kg_b1c_survey kg_top_outputs_chk #(
       irq,
       ant0_gain,
       ant1_gain
-    }),
-    .wvalid(m_axi_wvalid),
-    .wlast(m_axi_wlast)
+    })
 );

@@ -5,9 +5,7 @@ module kg_top_outputs_chk #(
 ) (
     input logic             clk,
     input logic             rst_n,
-    input logic [WIDTH-1:0] controls,
-    input logic             wvalid,
-    input logic             wlast
+    input logic [WIDTH-1:0] controls
 );
 
   longint checked_cycles;
@@ -17,15 +15,10 @@ module kg_top_outputs_chk #(
     if (rst_n === 1'b1) checked_cycles <= checked_cycles + 1;
   end
 
-  // Every valid, ready, interrupt and gain output is known once the reset is released
+  // Every valid, ready, last, interrupt and gain output is known once the reset is released
   a_controls_known :
   assert property (@(posedge clk) rst_n |-> !$isunknown(controls))
   else $error("control outputs %b after reset", controls);
-
-  // The last-beat flag counts only with its valid, as in the AXI protocol's own X rules
-  a_wlast_known :
-  assert property (@(posedge clk) rst_n && wvalid |-> !$isunknown(wlast))
-  else $error("m_axi_wlast unknown on a write beat");
 
   final $display("kg_top_outputs_chk: control outputs checked known on %0d cycles", checked_cycles);
 

@@ -223,13 +223,18 @@ module kg_dma_writer
       slot_data[load_slot] <= loaded_entry;
     end
     if (issue) begin
-      if (pick_writeback) begin
+      if (pick_writeback)
         slot_strb[fill_slot] <= STRB_W'(4'hF) << (4 * picked_wb_addr[WORD_SEL_LSB+:2]);
-        slot_last_beat[fill_slot] <= '0;
-      end else begin
-        slot_strb[fill_slot] <= '1;
-        slot_last_beat[fill_slot] <= BEAT_W'(BEATS_PER_ENTRY - 1);
-      end
+      else slot_strb[fill_slot] <= '1;
+    end
+  end
+
+  // Reset the last beats, which drive wlast before the first write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_last_beat <= '0;
+    end else if (issue) begin
+      slot_last_beat[fill_slot] <= pick_writeback ? '0 : BEAT_W'(BEATS_PER_ENTRY - 1);
     end
   end
 
