@@ -8,6 +8,13 @@ if (1) begin : top_coherent
   localparam int EPOCHS[2] = '{2, 10};
   localparam int DISC_TOLERANCE = 4;
 
+  // Place the wrap later in survey, whose pull-in and sync take about 60 ms longer than in lite
+  localparam int LITE_WRAP_MS = 320;
+  localparam int SURVEY_WRAP_MS = 400;
+
+  // The 100 ms channel narrows at sec 1794, two dumps after its sync at the earliest
+  localparam int LAST_SYNC_SEC = SECONDARY_LEN - 8;
+
   int satellite;
   longint locked_at[2];
   longint sync_dump[2];
@@ -24,6 +31,7 @@ if (1) begin : top_coherent
   int holding_checked[2];
   int wraps_checked[2];
   int previous_rate[2];
+  bit too_late;
 
   // Angle of a vector in 2^-16 cycle, rounded and wrapped to 16 bits
   function automatic int angle_lsb(longint i, longint q);
@@ -101,6 +109,20 @@ if (1) begin : top_coherent
     end
   endfunction
 
+  // Check from the generator that the wrap still lies ahead of the narrowing after a sync
+  function automatic void check_wrap_room(int index, longint sample);
+    kg_truth_t truth = truth_at(satellite, 0, sample - SAMPLE_RATE_HZ / 200, 0.0);
+    $display("[%0d] channel %0d: the generator is in sec %0d, %0d epochs before the wrap", env.cycle,
+             CHANNELS[index], truth.secondary_index, SECONDARY_LEN - truth.secondary_index);
+    if (truth.secondary_index <= LAST_SYNC_SEC) return;
+    env.check(1'b0, $sformatf(
+              "channel %0d synchronized in sec %0d, too late for the wrap, so run with a later +wrap_ms",
+              CHANNELS[index],
+              truth.secondary_index
+              ));
+    too_late = 1'b1;
+  endfunction
+
   // Look at the records before the models consume them
   function automatic void scan();
     foreach (env.track_entries[i]) begin
@@ -117,6 +139,7 @@ if (1) begin : top_coherent
           sync_dump[c] = sample;
           $display("[%0d] channel %0d synchronized by the dump at %0d, sec %0d, polarity %0d", env.cycle,
                    CHANNELS[c], sample, record.sec_idx, record.flags[FLAG_POLARITY]);
+          check_wrap_room(c, sample);
         end
         previous_rate[c] = record.carr_rate;
         last_sec[c] = int'(record.sec_idx);
@@ -147,7 +170,7 @@ if (1) begin : top_coherent
       automatic logic [31:0] value;
       automatic longint n;
       automatic int max_ms = 0;
-      automatic int wrap_ms = 320;
+      automatic int wrap_ms = (SAMPLE_RATE_HZ > 20_000_000) ? SURVEY_WRAP_MS : LITE_WRAP_MS;
       automatic int elapsed_ms = 0;
       automatic kg_b1c_satellite sv;
       automatic real period_chips = real'(PRIMARY_LEN) * SECONDARY_LEN;
@@ -208,7 +231,7 @@ if (1) begin : top_coherent
             commit_settings(c, 10, 0.5, n);
           end
         end
-        done = wraps_checked[0] > 0 && wraps_checked[1] > 0;
+        done = (wraps_checked[0] > 0 && wraps_checked[1] > 0) || too_late;
         env.drain(commit_sample[1] >= 0 && epochs[1] == 10);
         if (elapsed_ms % 10 == 0) begin
           $display("[%0d] %0d ms: sec %0d and %0d, %0d and %0d intervals closed, %0d failed", env.cycle, elapsed_ms,
