@@ -28,6 +28,7 @@ if (1) begin : top_sec_sync
   localparam int SIGNS = 16;
   localparam int CHECKED_AFTER_SYNC = 5;
   localparam int MEASURED_AFTER_SYNC = 3;
+  localparam longint HALF_EPOCH = SAMPLE_RATE_HZ / 200;
 
   int satellite;
   longint locked_at = -1;
@@ -37,6 +38,19 @@ if (1) begin : top_sec_sync
   int measured_after_sync;
   bit polarity_before;
   bit inverted_before;
+
+  // Print the code error of a record within the primary period and where the generator puts its last sample
+  function automatic void trace_record(track_record_t record);
+    longint sample = longint'({record.sample_hi, record.sample_lo});
+    kg_truth_t middle = truth_at(satellite, 0, sample - HALF_EPOCH, 0.0);
+    kg_truth_t last = truth_at(satellite, 0, sample - 1, 0.0);
+    real error = env.truth_error(CHANNEL, satellite, sample - 1);
+    error -= real'(PRIMARY_LEN) * $floor(error / real'(PRIMARY_LEN) + 0.5);
+    $display("[%0d] dump at %0d: sec %0d, code %.4f chip from the generator, which puts the middle in sec %0d and %s",
+             env.cycle, sample, record.sec_idx, error, middle.secondary_index,
+             last.secondary_index == middle.secondary_index ? "the last sample there too" : $sformatf(
+             "the last sample in sec %0d", last.secondary_index));
+  endfunction
 
   // Find the dump that applies the synchronizer result, before the model consumes it
   function automatic longint find_sync();
@@ -50,9 +64,10 @@ if (1) begin : top_sec_sync
       end
       if (record.flags[FLAG_SEC_SYNC]) return sample;
       if (locked_at >= 0) begin
-        automatic kg_truth_t truth = truth_at(satellite, 0, sample - 1, 0.0);
+        automatic kg_truth_t truth = truth_at(satellite, 0, sample - HALF_EPOCH, 0.0);
         polarity_before = record.flags[FLAG_POLARITY];
         inverted_before = (record.pilot_i < 0) != truth.secondary_chip;
+        trace_record(record);
       end
     end
     return -1;
@@ -65,9 +80,19 @@ if (1) begin : top_sec_sync
       automatic longint sample = longint'({record.sample_hi, record.sample_lo});
       automatic kg_truth_t truth;
       automatic bit inverted;
+      automatic real error;
       if (int'(record.channel) != CHANNEL || record.flags[FLAG_DISCARDED] || sample <= sync_dump) continue;
-      truth = truth_at(satellite, 0, sample - 1, 0.0);
+      trace_record(record);
+
+      // Compare labels at the middle of the epoch
+      // The last sample of an interval lies within one sample of the next code epoch, so the generator
+      // has moved on to the next secondary chip there whenever the replica trails the signal by more than
+      // that (0.025 chip in survey). The code phase at that sample is checked to a quarter chip instead.
+      truth = truth_at(satellite, 0, sample - HALF_EPOCH, 0.0);
       inverted = (record.pilot_i < 0) != truth.secondary_chip;
+      error = env.truth_error(CHANNEL, satellite, sample - 1);
+      env.check(error < 0.25 && error > -0.25, $sformatf(
+                "dump at %0d: code phase %.4f chip from the generator over the full period", sample, error));
       env.check(
           int'(record.sec_idx) == truth.secondary_index && record.sec_chip == truth.secondary_chip &&
                   record.flags[FLAG_POLARITY] && inverted && record.flags[FLAG_SEC_SYNC],
@@ -176,8 +201,8 @@ if (1) begin : top_sec_sync
         if (sync_dump < 0) begin
           sync_dump = find_sync();
           if (sync_dump >= 0) begin
-            code = env.models[CHANNEL].code_state(sync_dump - 1);
-            truth = truth_at(satellite, 0, sync_dump - 1, 0.0);
+            code = env.models[CHANNEL].code_state(sync_dump - HALF_EPOCH);
+            truth = truth_at(satellite, 0, sync_dump - HALF_EPOCH, 0.0);
             expected_offset = (truth.secondary_index - code.sec + SECONDARY_LEN) % SECONDARY_LEN;
             env.read("LOOP_SYNC_LAST", value);
             offset = int'((value >> env.shift("LOOP_SYNC_LAST_OFFSET")) & 32'h7FF);
