@@ -276,16 +276,19 @@ Tests
      - A channel started on a wrong secondary index with its carrier half a cycle off synchronizes on
        16 signs (``LOOP_SYNC_CTRL`` with N, threshold 16 and margin 1). The result's offset and
        polarity match the generator, then every record's secondary index and chip, polarity and
-       soft-symbol sign match it, and every measurement's transmit time is within a quarter chip of
-       the generator's over the whole secondary period, while the same record one secondary chip
-       either way is not
+       soft-symbol sign match it in the middle of the code period the record closes, every record's
+       code phase at its last sample is within a quarter chip of the generator's, and every
+       measurement's transmit time is within a quarter chip of the generator's over the whole
+       secondary period, while the same record one secondary chip either way is not
    * - ``top_coherent`` (long)
      - Two channels on one satellite synchronize, then one is set to 20 ms at 4 Hz and the other to
        20 ms and then 100 ms at 0.5 Hz by LOOP commits, timed so that one interval of each spans the
        wrap of the secondary code from chip 1799 to 0. Every closing record's ``coherent_disc`` must
        be within 4 LSB of the angle of the sum of the interval's wiped PLL prompts (from the records,
        whose taps are checked against the samples sent) plus the polarity, and every other record
-       must have ``coherent_disc`` 0 and the previous carrier rate
+       must have ``coherent_disc`` 0 and the previous carrier rate. The wrap is placed at 320 ms in
+       lite and 400 ms in survey (``+wrap_ms=N``), and the test fails at once when a channel
+       synchronizes less than eight code periods before it
    * - ``top_sync_gen`` (long)
      - Of eight channels whose code epochs lie 0.6 chip apart, the first four to lock send their
        requests together, and the others are stopped. One is stopped while its search runs, and one is

@@ -38,6 +38,16 @@ lite magnitude 3, so the blanked samples follow exactly from the samples sent.
 ``truth(satellite, antenna, k)`` returns, for sample k of an antenna, the code phase (chip, fraction, millisecond,
 secondary index and chip), the data symbol, the carrier phase in cycles, the Doppler and the code rate.
 
+When you compare a tracking record's secondary index, secondary chip, prompt sign or soft symbol with the generator,
+read the truth in the middle of the code period that the record closes, not at its last sample. The record carries
+the labels of the last sample of its interval (lane specification, section on dumps), and that sample lies within
+one sample of the next code epoch. A replica that trails the signal by more than the rest of that sample already
+puts the generator in the next secondary chip and symbol there, and a sample is only 0.025 chip in survey and
+0.0625 chip in lite. A secondary chip lasts one primary period and starts with it, and a symbol at 100 sps lasts as long
+("Analysis on BDS B1C Signal Interface", sections II.2 and II.3), so the middle of the period
+gives the labels of the whole interval while the code phase is within a few milliseconds. The code phase itself is
+checked against the truth at the last sample, to a quarter chip.
+
 Front-end model
 ---------------
 
@@ -159,8 +169,9 @@ Running the tests
 ``dv/tb/tests.mk`` registers the tests. ``make test`` runs every test that is not long in both builds under both
 simulators, and ``make test-long`` runs the long ones and the first five on a third seed. Every run of either
 simulator starts the design from a random initial state. A test takes ``+seed_name=WORD``, and
-``top_lock``, ``top_search_lock``, ``top_sec_sync``, ``top_reacq`` and ``top_reacq_stop`` also take
-``+max_ms=N``.
+``top_lock``, ``top_search_lock``, ``top_sec_sync``, ``top_coherent``, ``top_sync_retry``, ``top_reacq`` and
+``top_reacq_stop`` also take ``+max_ms=N``, and ``top_coherent`` takes ``+wrap_ms=N`` for the time of the wrap of
+the secondary code.
 
 Simulation rate
 ---------------
