@@ -688,12 +688,15 @@ table says otherwise. The wall times were taken on the shared machine under load
      - pass, in 70 M cycles, on the tree before the pull-in FLL change
      - 
    * - ``top_sec_sync``
-     - lite
-     - pass on ``amber`` and ``birch`` (255 and 249 ms of sample time), on the tree before the pull-in
-       FLL change. In survey (315 ms of sample time, 55 min) the first record after the sync gives
-       secondary index 100 and chip 1 where the generator gives 101 and 0, a result one chip off,
-       and the test fails as a registered known issue
-     - 24 min each
+     - survey, lite
+     - pass on ``amber`` (315 and 255 ms of sample time, 184 and 118 checks). The channel locked
+       94 ms after its start in survey, and from the lock on its code phase at every record's last
+       sample was within 0.002 chip of the generator (0.004 chip in lite). Before the labels were read
+       in the middle of the code period, the survey run failed on its fifth record after the sync
+       (dump sample 12,852,946). That record is labelled with secondary index 100, as its prompt sign
+       confirms, but the generator crosses into index 101 0.0005 chip before the record's last sample,
+       and the replica was 0.0011 chip behind it
+     - 55 min, 27 min
    * - ``top_coherent``
      - lite
      - pass (370 ms of sample time), on the tree before the pull-in FLL change. The 20 ms interval

@@ -96,8 +96,6 @@ TESTS += top_sec_sync
 top_sec_sync_BENCH := top
 top_sec_sync_SEEDS := amber
 top_sec_sync_LONG := 1
-# Known issue in survey: the first record after the sync is one secondary chip off the generator (100 against 101)
-top_sec_sync_KNOWN := 1
 
 # Sync, then 20 ms and 100 ms pilot sums across the wrap of the secondary code
 TESTS += top_coherent
