@@ -714,7 +714,12 @@ table says otherwise. The wall times were taken on the shared machine under load
      - 43 min, 19 min
 
 ``top_side_peak`` runs the DLL at 3 Hz and the SLL at 25 Hz to reach the step within 300 ms, much
-wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` has not been run. None of the
+wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` has run once, in lite on ``amber``, and was ended at 460 ms of sample time after an
+internal fault made the simulator start the run again (3,081 s wall). Up to then no check had failed. The
+channel locked at 94 ms, its three failed results came 40 ms apart, no result followed the STOP, the
+restarted channel locked at 334 ms and failed twice more, lock was lost at 424 ms, and the five failed
+results matched the five requests counted from the records. The final match of each result with its request
+and the counter checks were not reached, and the test has not run in survey. None of the
 long top-level tests above has been run under Verilator, whose top-level build took over 25 minutes
 on the loaded machine. The last timing changes to the lanes' accumulators and products, the loop
 filter, the C/N0 estimator, the channel manager's move check and the acquisition power stage went in
