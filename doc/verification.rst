@@ -719,7 +719,12 @@ internal fault made the simulator start the run again (3,081 s wall). Up to then
 channel locked at 94 ms, its three failed results came 40 ms apart, no result followed the STOP, the
 restarted channel locked at 334 ms and failed twice more, lock was lost at 424 ms, and the five failed
 results matched the five requests counted from the records. The final match of each result with its request
-and the counter checks were not reached, and the test has not run in survey. None of the
+and the counter checks were not reached, and the test has not run in survey. ``top_coherent`` ran in
+survey on ``amber`` with the wrap at 400 ms and was stopped at 290 ms of sample time (51 min wall). Both
+channels locked 30 ms after their start and synchronized at 200 ms, 21 code periods before the wrap, and
+five 20 ms intervals of each had closed with no failed check. The intervals across the wrap were not
+reached. ``top_sec_sync`` also passed in lite on ``birch`` (249 ms of sample time, 111 checks, 21 min).
+None of the
 long top-level tests above has been run under Verilator, whose top-level build took over 25 minutes
 on the loaded machine. The last timing changes to the lanes' accumulators and products, the loop
 filter, the C/N0 estimator, the channel manager's move check and the acquisition power stage went in
