@@ -276,16 +276,19 @@ Tests
      - A channel started on a wrong secondary index with its carrier half a cycle off synchronizes on
        16 signs (``LOOP_SYNC_CTRL`` with N, threshold 16 and margin 1). The result's offset and
        polarity match the generator, then every record's secondary index and chip, polarity and
-       soft-symbol sign match it, and every measurement's transmit time is within a quarter chip of
-       the generator's over the whole secondary period, while the same record one secondary chip
-       either way is not
+       soft-symbol sign match it in the middle of the code period the record closes, every record's
+       code phase at its last sample is within a quarter chip of the generator's, and every
+       measurement's transmit time is within a quarter chip of the generator's over the whole
+       secondary period, while the same record one secondary chip either way is not
    * - ``top_coherent`` (long)
      - Two channels on one satellite synchronize, then one is set to 20 ms at 4 Hz and the other to
        20 ms and then 100 ms at 0.5 Hz by LOOP commits, timed so that one interval of each spans the
        wrap of the secondary code from chip 1799 to 0. Every closing record's ``coherent_disc`` must
        be within 4 LSB of the angle of the sum of the interval's wiped PLL prompts (from the records,
        whose taps are checked against the samples sent) plus the polarity, and every other record
-       must have ``coherent_disc`` 0 and the previous carrier rate
+       must have ``coherent_disc`` 0 and the previous carrier rate. The wrap is placed at 320 ms in
+       lite and 400 ms in survey (``+wrap_ms=N``), and the test fails at once when a channel
+       synchronizes less than eight code periods before it
    * - ``top_sync_gen`` (long)
      - Of eight channels whose code epochs lie 0.6 chip apart, the first four to lock send their
        requests together, and the others are stopped. One is stopped while its search runs, and one is
@@ -892,12 +895,15 @@ table says otherwise. The wall times were taken on the shared machine under load
      - pass, in 70 M cycles, on the tree before the pull-in FLL change
      - 
    * - ``top_sec_sync``
-     - lite
-     - pass on ``amber`` and ``birch`` (255 and 249 ms of sample time), on the tree before the pull-in
-       FLL change. In survey (315 ms of sample time, 55 min) the first record after the sync gives
-       secondary index 100 and chip 1 where the generator gives 101 and 0, a result one chip off,
-       and the test fails as a registered known issue
-     - 24 min each
+     - survey, lite
+     - pass on ``amber`` (315 and 255 ms of sample time, 184 and 118 checks). The channel locked
+       94 ms after its start in survey, and from the lock on its code phase at every record's last
+       sample was within 0.002 chip of the generator (0.004 chip in lite). Before the labels were read
+       in the middle of the code period, the survey run failed on its fifth record after the sync
+       (dump sample 12,852,946). That record is labelled with secondary index 100, as its prompt sign
+       confirms, but the generator crosses into index 101 0.0005 chip before the record's last sample,
+       and the replica was 0.0011 chip behind it
+     - 55 min, 27 min
    * - ``top_coherent``
      - lite
      - pass (370 ms of sample time), on the tree before the pull-in FLL change. The 20 ms interval
@@ -915,7 +921,17 @@ table says otherwise. The wall times were taken on the shared machine under load
      - 43 min, 19 min
 
 ``top_side_peak`` runs the DLL at 3 Hz and the SLL at 25 Hz to reach the step within 300 ms, much
-wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` has not been run. None of the
+wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` has run once, in lite on ``amber``, and was ended at 460 ms of sample time after an
+internal fault made the simulator start the run again (3,081 s wall). Up to then no check had failed. The
+channel locked at 94 ms, its three failed results came 40 ms apart, no result followed the STOP, the
+restarted channel locked at 334 ms and failed twice more, lock was lost at 424 ms, and the five failed
+results matched the five requests counted from the records. The final match of each result with its request
+and the counter checks were not reached, and the test has not run in survey. ``top_coherent`` ran in
+survey on ``amber`` with the wrap at 400 ms and was stopped at 290 ms of sample time (51 min wall). Both
+channels locked 30 ms after their start and synchronized at 200 ms, 21 code periods before the wrap, and
+five 20 ms intervals of each had closed with no failed check. The intervals across the wrap were not
+reached. ``top_sec_sync`` also passed in lite on ``birch`` (249 ms of sample time, 111 checks, 21 min).
+None of the
 long top-level tests above has been run under Verilator, whose top-level build took over 25 minutes
 on the loaded machine. The last timing changes to the lanes' accumulators and products, the loop
 filter, the C/N0 estimator, the channel manager's move check and the acquisition power stage went in
