@@ -676,14 +676,16 @@ table says otherwise. The wall times were taken on the shared machine under load
      - pass, the handed-off survey channel locks 93 ms after the handoff
      - 
    * - ``top_reacq``
-     - lite
-     - pass, in 159 M cycles. Every channel lost lock on the tenth dump after the commit, and the
-       restarted channels locked again 33 to 251 ms after their restarts
-     - 
+     - survey, lite
+     - pass, in 92 M and 159 M cycles (597 checks in survey). Every channel lost lock on the tenth
+       dump after the commit, and the restarted channels locked again 33 to 100 ms after their
+       restarts in survey and 33 to 251 ms in lite
+     - 95 min (survey)
    * - ``top_reacq_stop``
-     - lite
-     - pass, in 70 M cycles, on the tree before the pull-in FLL change
-     - 
+     - survey, lite
+     - pass, in 72 M and 70 M cycles (302 checks in survey). The lite run was made on the tree before
+       the pull-in FLL change
+     - 86 min (survey)
    * - ``top_sec_sync``
      - lite
      - pass on ``amber`` and ``birch`` (255 and 249 ms of sample time), on the tree before the pull-in
@@ -708,12 +710,53 @@ table says otherwise. The wall times were taken on the shared machine under load
      - 43 min, 19 min
 
 ``top_side_peak`` runs the DLL at 3 Hz and the SLL at 25 Hz to reach the step within 300 ms, much
-wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` has not been run. None of the
-long top-level tests above has been run under Verilator, whose top-level build took over 25 minutes
-on the loaded machine. The last timing changes to the lanes' accumulators and products, the loop
-filter, the C/N0 estimator, the channel manager's move check and the acquisition power stage went in
-after every long run above except ``top_sustained``. They keep every result bit for bit by design, and their own unit tests
-and ``top_track`` passed on them, but the long runs were not repeated on them.
+wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` has not been run. The last
+timing changes to the lanes' accumulators and products, the loop filter, the C/N0 estimator, the
+channel manager's move check and the acquisition power stage went in after every long run above
+except ``top_sustained`` and the survey runs of ``top_reacq`` and ``top_reacq_stop``. They keep
+every result bit for bit by design, and their own unit tests and ``top_track`` passed on them, but
+the other long runs were not repeated on them. The two survey runs of ``top_reacq`` and
+``top_reacq_stop`` ran side by side, each with about a third of a core of the loaded machine.
+
+The long top-level tests were also started under Verilator in lite on ``amber``, three runs at a
+time on the same machine, whose load stayed near 20 on its eight cores. The rate is simulated core
+cycles per second of wall time and of processor time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 14 12 14
+
+   * - Test
+     - Result
+     - Cycles
+     - Wall time
+     - Rate, wall and processor
+   * - ``top_sustained``
+     - pass, 5,354 checks as in the simulator
+     - 9.9 M
+     - 46 min
+     - 3,570 and 11,700
+   * - ``top_search_lock``
+     - stopped unfinished 20 ms after the handoff, with no failure. The search passed, the channel
+       started within the checked bounds and was still in pull-in
+     - 10.1 M
+     - 29 min
+     - 5,900 and 11,000
+   * - ``top_lock``
+     - stopped unfinished at 25 ms, with no failure in 50 tracking and 50 measurement records, taps
+       included. Both channels were still in pull-in
+     - 8.2 M
+     - 22 min
+     - 6,100 and 9,900
+
+The lite testbench took 45 minutes of wall time and 18.5 minutes of processor time to build. At
+about 11,700 cycles per processor second, 100 ms of sample time (32.7 M cycles) takes 47 minutes of
+processor time in lite, so the runs of 210 to 490 ms of the other long tests take 1.6 to 3.8 hours
+of processor time each. The two stopped runs count only the cycles of their last progress line.
+``top_reacq``, ``top_reacq_stop``, ``top_sync_gen``, ``top_side_peak``, ``top_coherent``,
+``top_sec_sync`` and ``top_sync_retry`` have not been run under Verilator, and ``top_lock`` and
+``top_search_lock`` have not run to their end. The survey testbench was not built under Verilator,
+so no long test has run under Verilator in survey and its rate there was not measured.
 
 Not run yet
 -----------
