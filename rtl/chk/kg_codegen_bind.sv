@@ -40,9 +40,10 @@ bind kg_code_fetch kg_codegen_fetch_chk u_fetch_chk (
 bind kg_code_fetch_stream kg_codegen_stream_chk #(
     .BUFFER_BITS(BUFFER_BITS)
 ) u_stream_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .held        (held),
-    .append_valid(append_valid),
-    .append_held (append_held)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .held       (held),
+    .shift_hot  (shift_hot),
+    .append_hot (append_hot),
+    .append_held(append_held)
 );

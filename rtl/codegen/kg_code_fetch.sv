@@ -95,10 +95,6 @@ module kg_code_fetch
   } return_entry_t;
 
   typedef struct packed {
-    logic                   valid;
-    logic                   stale;
-    logic [STREAM_W-1:0]    stream;
-    slot_t                  slot;
     logic [CODE_WORD_W-1:0] bits;
     logic [COUNT_W-1:0]     count;
   } land_entry_t;
@@ -108,8 +104,6 @@ module kg_code_fetch
   slot_t restart_slot;
   ptr_t [NUM_STREAMS-1:0] restart_fptr;
   logic restart_rptr_valid;
-  logic [NUM_STREAMS-1:0] shift_valid;
-  logic [NUM_STREAMS-1:0] append_valid;
   logic [NUM_STREAMS-1:0] select_valid;
   logic [NUM_STREAMS-1:0] issue_valid;
   ptr_t issue_fptr;
@@ -149,19 +143,31 @@ module kg_code_fetch
   ptr_t [NUM_STREAMS-1:0] load1_reload;
   ptr_t [NUM_STREAMS-1:0] load1_start;
 
+  // Lookup decision
+  logic look_load_hit;
+  logic look_again;
+  logic look_was_active;
+  logic [CHIP_IDX_W-1:0] chip_was;
+  logic [SEC_IDX_W-1:0] sec_was;
+  logic [CHIP_IDX_W-1:0] chip_next;
+  logic [SEC_IDX_W-1:0] sec_next;
+  logic look_chip_step;
+  logic look_chip_hold;
+  logic look_sec_step;
+  logic look_sec_hold;
+
   // Lookup stage
   logic look1_valid;
   slot_t look1_slot;
   // Give every stream its own copy of the lookup slot to split the fan-out into the buffers
   (* keep *) slot_t look1_stream_slot[NUM_STREAMS];
+  // The step decision is copied per stream for the same reason
+  (* keep *) logic [NUM_STREAMS-1:0] look1_stream_step;
+  (* keep *) logic [NUM_SLOTS-1:0] look1_shift_hot[NUM_STREAMS];
   logic [CHIP_IDX_W-1:0] look1_chip;
   logic [SEC_IDX_W-1:0] look1_sec;
   logic look_active;
-  logic [CHIP_IDX_W-1:0] chip_next;
-  logic [SEC_IDX_W-1:0] sec_next;
-  logic chip_step;
   logic chip_jump;
-  logic sec_step;
   logic sec_jump;
   logic primary_restart;
   logic secondary_restart;
@@ -192,7 +198,8 @@ module kg_code_fetch
   slot_t pick_slot;
 
   sel_entry_t sel_q;
-  logic [NUM_STREAMS-1:0] sel_stream_hot;
+  (* keep *) logic [NUM_STREAMS-1:0] sel_stream_hot;
+  (* keep *) logic [NUM_STREAMS-1:0] sel_held_hot;
   logic sel_secondary;
   (* keep *) slot_t sel_stream_slot[NUM_STREAMS];
   plan_entry_t plan_q;
@@ -202,6 +209,9 @@ module kg_code_fetch
   return_entry_t ret0_q;
   return_entry_t ret1_q;
   land_entry_t land_q;
+  // Each stream gets its own landing select, one bit per slot, to keep the decode off the buffer writes
+  (* keep *) logic [NUM_SLOTS-1:0] land_hot[NUM_STREAMS];
+  logic land_stale;
   logic req_free;
   logic plan_take;
   logic plan_free;
@@ -225,10 +235,8 @@ module kg_code_fetch
         .restart_fptr      (restart_fptr[stream]),
         .restart_rptr_valid(restart_rptr_valid),
         .restart_rptr      (load1_reload[stream]),
-        .shift_valid       (shift_valid[stream]),
-        .shift_slot        (look1_stream_slot[stream]),
-        .append_valid      (append_valid[stream]),
-        .append_slot       (land_q.slot),
+        .shift_hot         (look1_shift_hot[stream]),
+        .append_hot        (land_hot[stream]),
         .append_bits       (land_q.bits),
         .append_count      (land_q.count),
         .select_valid      (select_valid[stream]),
@@ -351,42 +359,73 @@ module kg_code_fetch
 
   // Lookups
 
+  // Take the slot state as the lookup stage will leave it, with a load in that stage first
+  assign look_load_hit   = load1_fire && (load1_slot == look_slot);
+  assign look_again      = look_active && (look1_slot == look_slot);
+  assign look_was_active = active[look_slot] || look_load_hit;
+
+  always_comb begin
+    if (look_load_hit) begin
+      chip_was = load1_chip;
+      sec_was  = load1_sec;
+    end else if (look_again) begin
+      chip_was = look1_chip;
+      sec_was  = look1_sec;
+    end else begin
+      chip_was = chip_now[look_slot];
+      sec_was  = sec_now[look_slot];
+    end
+  end
+
+  // Classify the step of each index a cycle ahead
+  assign chip_next = (chip_was == CHIP_IDX_W'(PRIMARY_LEN - 1)) ? '0 : chip_was + 1'b1;
+  assign sec_next = (sec_was == SEC_IDX_W'(SECONDARY_LEN - 1)) ? '0 : sec_was + 1'b1;
+  assign look_chip_step = (look_chip == chip_next);
+  assign look_chip_hold = (look_chip == chip_was);
+  assign look_sec_step = (look_sec_idx == sec_next);
+  assign look_sec_hold = (look_sec_idx == sec_was);
+
   always_ff @(posedge clk) begin
-    if (!rst_n) look1_valid <= 1'b0;
-    else look1_valid <= look_valid;
+    if (!rst_n) begin
+      look1_valid       <= 1'b0;
+      look_active       <= 1'b0;
+      primary_restart   <= 1'b0;
+      secondary_restart <= 1'b0;
+      for (int stream = 0; stream < NUM_STREAMS; stream++) look1_shift_hot[stream] <= '0;
+    end else begin
+      look1_valid       <= look_valid;
+      look_active       <= look_valid && look_was_active;
+      primary_restart   <= look_valid && look_was_active && !look_chip_step && !look_chip_hold;
+      secondary_restart <= look_valid && look_was_active && !look_sec_step && !look_sec_hold;
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          look1_shift_hot[stream][slot] <= look_valid && look_was_active && (look_slot == slot_t'(slot)) &&
+              ((stream < NUM_PRIMARY) ? look_chip_step : look_sec_step);
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
     look1_slot <= look_slot;
     look1_chip <= look_chip;
     look1_sec  <= look_sec_idx;
-    for (int stream = 0; stream < NUM_STREAMS; stream++) look1_stream_slot[stream] <= look_slot;
+    chip_jump  <= !look_chip_step && !look_chip_hold;
+    sec_jump   <= !look_sec_step && !look_sec_hold;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      look1_stream_slot[stream] <= look_slot;
+      look1_stream_step[stream] <= (stream < NUM_PRIMARY) ? look_chip_step : look_sec_step;
+    end
   end
 
-  // Classify the step of each index
-  assign look_active = look1_valid && active[look1_slot];
-  assign chip_next = (chip_now[look1_slot] == CHIP_IDX_W'(PRIMARY_LEN - 1)) ? '0 : chip_now[look1_slot] + 1'b1;
-  assign sec_next = (sec_now[look1_slot] == SEC_IDX_W'(SECONDARY_LEN - 1)) ? '0 : sec_now[look1_slot] + 1'b1;
-  assign chip_step = (look1_chip == chip_next);
-  assign chip_jump = !chip_step && (look1_chip != chip_now[look1_slot]);
-  assign sec_step = (look1_sec == sec_next);
-  assign sec_jump = !sec_step && (look1_sec != sec_now[look1_slot]);
-  assign primary_restart = look_active && chip_jump;
-  assign secondary_restart = look_active && sec_jump;
   assign jump_first = CHIP_IDX_W'(previous_chip(int'(look1_chip)));
 
   // Pick the chips after any step
   always_comb begin
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-      if (stream < NUM_PRIMARY) begin
-        window_after[stream] = chip_step ? look_window[stream][3:1] : look_window[stream][2:0];
-        stream_has[stream]   = (int'(look_held[stream]) - int'(chip_step)) >= 3;
-        shift_valid[stream]  = look_active && chip_step;
-      end else begin
-        window_after[stream] = sec_step ? look_window[stream][3:1] : look_window[stream][2:0];
-        stream_has[stream]   = (int'(look_held[stream]) - int'(sec_step)) >= 1;
-        shift_valid[stream]  = look_active && sec_step;
-      end
+      window_after[stream] = look1_stream_step[stream] ? look_window[stream][3:1] : look_window[stream][2:0];
+      stream_has[stream]   = (int'(look_held[stream]) - int'(look1_stream_step[stream])) >=
+          ((stream < NUM_PRIMARY) ? 3 : 1);
     end
   end
 
@@ -547,11 +586,13 @@ module kg_code_fetch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sel_stream_hot <= NUM_STREAMS'(1);
+      sel_held_hot   <= NUM_STREAMS'(1);
       sel_secondary  <= 1'b0;
       for (int stream = 0; stream < NUM_STREAMS; stream++) sel_stream_slot[stream] <= '0;
     end else if (sel_free) begin
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         sel_stream_hot[stream]  <= (pick_stream == STREAM_W'(stream));
+        sel_held_hot[stream]    <= (pick_stream == STREAM_W'(stream));
         sel_stream_slot[stream] <= pick_slot;
       end
       sel_secondary <= (pick_stream >= STREAM_W'(NUM_PRIMARY));
@@ -559,40 +600,45 @@ module kg_code_fetch
   end
 
   // Chip index of the next value to fetch, and chips left to the epoch
+  // The index is left unwrapped, because only the 32 chips on either side of the period end can cut the read.
   always_comb begin
-    int   held;
-    int   first;
-    int   len;
-    int   left;
+    logic signed [CHIP_IDX_W+1:0] word;
+    logic signed [CHIP_IDX_W+1:0] held;
+    logic signed [CHIP_IDX_W+1:0] first;
+    logic signed [CHIP_IDX_W+1:0] len;
     ptr_t fptr;
     ptr_t rptr;
-    held = 0;
+    word = (CHIP_IDX_W + 2)'(CODE_WORD_W);
+    held = '0;
     fptr = '0;
     rptr = '0;
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      if (sel_held_hot[stream]) held = (CHIP_IDX_W + 2)'(read_held[stream]);
       if (sel_stream_hot[stream]) begin
-        held = int'(read_held[stream]);
         fptr = read_fptr[stream];
         rptr = read_rptr[stream];
       end
     end
     if (!sel_secondary) begin
-      first = int'(chip_now[sel_q.slot]) - 1 + held;
-      len   = PRIMARY_LEN;
+      first = $signed({2'b00, chip_now[sel_q.slot]}) - (CHIP_IDX_W + 2)'(1) + held;
+      len   = (CHIP_IDX_W + 2)'(PRIMARY_LEN);
     end else begin
-      first = int'(sec_now[sel_q.slot]) + held;
-      len   = SECONDARY_LEN;
+      first = $signed((CHIP_IDX_W + 2)'(sec_now[sel_q.slot])) + held;
+      len   = (CHIP_IDX_W + 2)'(SECONDARY_LEN);
     end
-    if (first < 0) first = first + len;
-    else if (first >= len) first = first - len;
-    left             = len - first;
-    plan_d.valid     = sel_q.valid && !sel_q.stale;
-    plan_d.stale     = restart_hits(sel_q.slot, sel_q.stream);
-    plan_d.stream    = sel_q.stream;
-    plan_d.slot      = sel_q.slot;
-    plan_d.fptr      = fptr;
-    plan_d.rptr      = rptr;
-    plan_d.remaining = (left > CODE_WORD_W) ? COUNT_W'(CODE_WORD_W + 1) : COUNT_W'(left);
+    plan_d.valid  = sel_q.valid && !sel_q.stale;
+    plan_d.stale  = restart_hits(sel_q.slot, sel_q.stream);
+    plan_d.stream = sel_q.stream;
+    plan_d.slot   = sel_q.slot;
+    plan_d.fptr   = fptr;
+    plan_d.rptr   = rptr;
+    if (first < 0 && first >= -word) begin
+      plan_d.remaining = COUNT_W'(-first);
+    end else if (first < len && first >= len - word) begin
+      plan_d.remaining = COUNT_W'(len - first);
+    end else begin
+      plan_d.remaining = COUNT_W'(CODE_WORD_W + 1);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -677,22 +723,21 @@ module kg_code_fetch
     end
   end
 
+  assign land_stale = ret1_q.stale || restart_hits(ret1_q.slot, ret1_q.stream);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       land_q <= '0;
+      for (int stream = 0; stream < NUM_STREAMS; stream++) land_hot[stream] <= '0;
     end else begin
-      land_q.valid  <= rd_rvalid;
-      land_q.stale  <= ret1_q.stale || restart_hits(ret1_q.slot, ret1_q.stream);
-      land_q.stream <= ret1_q.stream;
-      land_q.slot   <= ret1_q.slot;
-      land_q.bits   <= (rd_data >> ret1_q.offset) & CODE_WORD_W'((33'd1 << ret1_q.count) - 33'd1);
-      land_q.count  <= ret1_q.count;
-    end
-  end
-
-  always_comb begin
-    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-      append_valid[stream] = land_q.valid && !land_q.stale && (land_q.stream == STREAM_W'(stream));
+      land_q.bits  <= (rd_data >> ret1_q.offset) & CODE_WORD_W'((33'd1 << ret1_q.count) - 33'd1);
+      land_q.count <= ret1_q.count;
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          land_hot[stream][slot] <= rd_rvalid && !land_stale && (ret1_q.stream == STREAM_W'(stream)) &&
+              (ret1_q.slot == slot_t'(slot));
+        end
+      end
     end
   end
 

@@ -25,11 +25,9 @@ module kg_code_fetch_stream
     input  logic                          restart_rptr_valid,
     input  logic        [ PORT_PTR_W-1:0] restart_rptr,
     // step by one chip
-    input  logic                          shift_valid,
-    input  slot_t                         shift_slot,
+    input  logic        [  NUM_SLOTS-1:0] shift_hot,
     // refill landing
-    input  logic                          append_valid,
-    input  slot_t                         append_slot,
+    input  logic        [  NUM_SLOTS-1:0] append_hot,
     input  logic        [CODE_WORD_W-1:0] append_bits,
     input  logic        [    COUNT_W-1:0] append_count,
     // refill issue
@@ -66,8 +64,8 @@ module kg_code_fetch_stream
   logic [PTR_W-1:0] reload_ptr[NUM_SLOTS];
 
   logic merged;
-  logic [BUFFER_BITS-1:0] shift_buffer;
-  logic signed [HELD_W-1:0] shift_held;
+  logic [BUFFER_BITS-1:0] landing_buffer;
+  logic signed [HELD_W-1:0] landing_held;
   logic [BUFFER_BITS-1:0] base_buffer;
   logic signed [HELD_W-1:0] base_held;
   logic [SHIFT_W-1:0] place;
@@ -75,16 +73,24 @@ module kg_code_fetch_stream
   logic [BUFFER_BITS-1:0] append_buffer;
   logic signed [HELD_W-1:0] append_held;
 
+  // Read the landing slot
+  always_comb begin
+    landing_buffer = '0;
+    landing_held   = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      landing_buffer |= append_hot[slot] ? buffer[slot] : '0;
+      landing_held |= append_hot[slot] ? held[slot] : '0;
+    end
+  end
+
   // Step and refill of one slot may meet in one cycle
-  assign merged       = append_valid && shift_valid && (append_slot == shift_slot);
-  assign shift_buffer = buffer[shift_slot] >> 1;
-  assign shift_held   = held[shift_slot] - ONE;
-  assign base_buffer  = merged ? shift_buffer : buffer[append_slot];
-  assign base_held    = merged ? shift_held : held[append_slot];
+  assign merged      = |(append_hot & shift_hot);
+  assign base_buffer = merged ? landing_buffer >> 1 : landing_buffer;
+  assign base_held   = merged ? landing_held - ONE : landing_held;
 
   // Place new bits after the held ones, or drop those already passed
-  assign place        = SHIFT_W'(base_held);
-  assign drop         = SHIFT_W'(-base_held);
+  assign place       = SHIFT_W'(base_held);
+  assign drop        = SHIFT_W'(-base_held);
 
   always_comb begin
     if (base_held >= 0) begin
@@ -98,8 +104,10 @@ module kg_code_fetch_stream
 
   // Update slots, later writes taking priority
   always_ff @(posedge clk) begin
-    if (shift_valid) buffer[shift_slot] <= shift_buffer;
-    if (append_valid) buffer[append_slot] <= append_buffer;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (shift_hot[slot]) buffer[slot] <= buffer[slot] >> 1;
+      if (append_hot[slot]) buffer[slot] <= append_buffer;
+    end
     if (issue_valid) fetch_ptr[issue_slot] <= PTR_W'(issue_fptr);
     if (restart_valid) begin
       buffer[restart_slot]    <= '0;
@@ -115,11 +123,15 @@ module kg_code_fetch_stream
         pending[slot] <= 1'b0;
       end
     end else begin
-      if (shift_valid) held[shift_slot] <= shift_held;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (shift_hot[slot]) held[slot] <= held[slot] - ONE;
+      end
       if (select_valid) pending[select_slot] <= 1'b1;
-      if (append_valid) begin
-        held[append_slot]    <= append_held;
-        pending[append_slot] <= 1'b0;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (append_hot[slot]) begin
+          held[slot]    <= append_held;
+          pending[slot] <= 1'b0;
+        end
       end
       if (restart_valid) begin
         held[restart_slot]    <= '0;
