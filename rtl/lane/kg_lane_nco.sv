@@ -181,7 +181,6 @@ module kg_lane_nco
   logic                            b_loop_take;
   logic signed  [   CARR_RATE_W:0] b_loop_carr_factor;
   logic signed  [   CODE_RATE_W:0] b_loop_code_factor;
-  logic                            b_loop_carr_change;
 
   // Stage C
   logic                            c_valid;
@@ -440,7 +439,6 @@ module kg_lane_nco
     b_loop_take = b_valid && b_loop_apply && (b_loop_gen == b_next_gen);
 
     b_loop_carr_factor = (CARR_RATE_W + 1)'(b_loop.carr_rate) - (CARR_RATE_W + 1)'(b_next_state.carr_rate);
-    b_loop_carr_change = (b_loop.carr_rate != b_next_state.carr_rate);
     b_loop_code_factor = $signed({1'b0, b_loop.code_rate}) -
         $signed({1'b0, b_next_state.code_rate});
 
@@ -484,17 +482,20 @@ module kg_lane_nco
 
   // Register the late factors
   // Only the lateness is gated, so the control stays off the wide factor paths. A lateness of zero gives a
-  // zero correction. The carrier and code products each get a lateness of their own, gated apart so that
-  // synthesis keeps both copies, which halves the load on each lateness bit.
+  // zero correction.
   always_ff @(posedge clk) begin
     c_cmd_carr_factor <= (CARR_RATE_W + 1)'(b_cmd.nco.carr_rate);
     c_cmd_code_factor <= $signed({1'b0, b_cmd.nco.code_rate});
     c_loop_carr_factor <= b_loop_carr_factor;
     c_loop_code_factor <= b_loop_code_factor;
-    c_cmd_carr_lateness  <= (b_start && b_cmd_late && b_cmd.nco.carr_rate != '0) ? b_cmd_lateness : '0;
-    c_cmd_code_lateness <= (b_start && b_cmd_late) ? b_cmd_lateness : '0;
-    c_loop_carr_lateness <= (b_loop_take && b_loop_late && b_loop_carr_change) ?
-        b_loop_lateness : '0;
+  end
+
+  // Give the carrier and code products a lateness copy each, which halves the load on each bit
+  (* keep *)
+  always_ff @(posedge clk) begin
+    c_cmd_carr_lateness  <= (b_start && b_cmd_late) ? b_cmd_lateness : '0;
+    c_cmd_code_lateness  <= (b_start && b_cmd_late) ? b_cmd_lateness : '0;
+    c_loop_carr_lateness <= (b_loop_take && b_loop_late) ? b_loop_lateness : '0;
     c_loop_code_lateness <= (b_loop_take && b_loop_late) ? b_loop_lateness : '0;
   end
 
