@@ -366,6 +366,23 @@ filling. Among the filling streams, those that hold too few values for a
 lookup (fewer than 4 primary or 2 secondary) come first. Secondary streams
 restarted by a secondary jump are not filling and wait their turn.
 
+Pipeline
+~~~~~~~~
+
+The fetch classifies a lookup in the cycle in which ``look_valid`` is high.
+It compares the indices with the slot's n\ :sub:`c` and s\ :sub:`c` as the
+following cycle will see them, so a load or a lookup of the same slot in that
+cycle is taken into account. The decision is registered, and in the next cycle
+the fetch shifts or restarts the slot's buffers and forms the chips, which it
+registers onto its outputs.
+
+A refill passes through the choice of a stream, the plan of the read, the
+request, two return stages and the landing in the buffer. Every stream
+receives a registered copy of the shift and landing selects, one bit per slot,
+because each select drives about a hundred buffer bits. The copies are made in
+the stage before they are used, so neither the 2-cycle latency nor the
+4 cycles from a grant to the buffer depend on them.
+
 Refill bound
 ~~~~~~~~~~~~
 
@@ -411,7 +428,8 @@ fetches run their lookups, so the lanes see the worst arbitration. The store
 test also checks the grant order over the two lanes and the replica against a
 model of the round robin. The bound checkers assert the grant rules, the
 2-cycle return, the synchronizer port rules and ``chips_ok`` for every lookup
-that keeps the rules.
+that keeps the rules. The stream checkers also assert that each shift and
+landing select names at most one slot.
 
 .. list-table::
    :header-rows: 1
