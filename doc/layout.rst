@@ -184,13 +184,13 @@ Known limits
   left out of the fast-corner timing.
 * The equivalence proof of the routed netlist had no answer after about 2,000 s on one thread, when it
   was stopped for lack of time. Its job was accepted and its search was running. A trial proof of the synthesized netlist had no answer after 46 minutes on
-  one thread, when it was stopped to keep the memory of all jobs under 9 GB. The proof needs
-  ``golden_x: dont_care`` because the RTL reads past the end of two arrays
+  one thread, when it was stopped to keep the memory of all jobs under 9 GB. The proof must
+  treat unknown values in the RTL as free, because the RTL reads past the end of two arrays
   (``rtl/common/kg_ram_1r1w.sv`` and ``rtl/acq/kg_acq_snapshot.sv``), and glitches and clock
   crossings are not checked because the design has three clocks.
 * The gate-level run uses the synthesized netlist, not the routed one, and runs without timing.
-* ``m_axi_wlast`` is unknown after reset until the DMA writer has filled its first slot, because the
-  slot lengths are data registers without reset. The output checker accepts this because the flag
-  counts only with ``m_axi_wvalid``.
+* ``m_axi_wlast`` was unknown after reset until the DMA writer had filled its first slot in the run
+  above. The writer's last-beat registers now have a reset, and the output checker counts
+  ``m_axi_wlast`` among the control outputs, but the gate-level run was not repeated on that change.
 * The whole flow, from synthesis to the final report and the GDS merge, has not yet been run in one
   ``make pnr`` call. Each step was run on its own with the same commands.
