@@ -7,6 +7,7 @@ if (1) begin : top_sync_gen
   localparam int CANDIDATES = 8;
   localparam int SIGNS = 16;
   localparam int SEARCH_CYCLES = SECONDARY_LEN + SIGNS + 24;
+  localparam longint HALF_EPOCH = SAMPLE_RATE_HZ / 200;
 
   // The first four candidates to lock, in the order of their code epochs and so of their requests
   int channels[COUNT] = '{-1, -1, -1, -1};
@@ -53,15 +54,30 @@ if (1) begin : top_sync_gen
         env.models[channels[i]].adjust_secondary(sample + env.apply_delay, expect_offset[i]);
         $display("[%0d] channel %0d applies its result on the dump at %0d", env.cycle, channels[i], sample);
       end else if (sync_dump[i] >= 0 && sample > sync_dump[i]) begin
-        automatic kg_truth_t truth = truth_at(satellites[i], 0, sample - 1, 0.0);
-        env.check(int'(record.sec_idx) == truth.secondary_index && record.flags[FLAG_SEC_SYNC], $sformatf(
-                  "channel %0d dump at %0d after its sync: sec %0d flag %0d, generator %0d",
+        // Compare labels at the middle of the epoch
+        // The generator can already be in the next secondary chip at the last sample of the interval, as the
+        // replica may trail the signal by part of a sample. The code phase there is checked to a quarter chip.
+        automatic kg_truth_t truth = truth_at(satellites[i], 0, sample - HALF_EPOCH, 0.0);
+        automatic real error = env.truth_error(channels[i], satellites[i], sample - 1);
+        env.check(error < 0.25 && error > -0.25, $sformatf(
+                  "channel %0d dump at %0d after its sync: code phase %.4f chip from the generator over the full period",
                   channels[i],
                   sample,
-                  record.sec_idx,
-                  record.flags[FLAG_SEC_SYNC],
-                  truth.secondary_index
+                  error
                   ));
+        env.check(
+            int'(record.sec_idx) == truth.secondary_index && record.sec_chip == truth.secondary_chip &&
+                record.flags[FLAG_SEC_SYNC],
+            $sformatf(
+            "channel %0d dump at %0d after its sync: sec %0d chip %0d flag %0d, generator %0d %0d",
+            channels[i],
+            sample,
+            record.sec_idx,
+            record.sec_chip,
+            record.flags[FLAG_SEC_SYNC],
+            truth.secondary_index,
+            truth.secondary_chip
+            ));
         checked_after[i]++;
       end
 
@@ -78,8 +94,8 @@ if (1) begin : top_sync_gen
   // Expected result from the generator's secondary code, assuming no sign errors
   function automatic void predict(int i, longint request_dump);
     automatic kg_b1c_satellite sv = env.generator.satellites[satellites[i]];
-    automatic kg_truth_t truth = truth_at(satellites[i], 0, request_dump - 1, 0.0);
-    automatic kg_code_state_t code = env.models[channels[i]].code_state(request_dump - 1);
+    automatic kg_truth_t truth = truth_at(satellites[i], 0, request_dump - HALF_EPOCH, 0.0);
+    automatic kg_code_state_t code = env.models[channels[i]].code_state(request_dump - HALF_EPOCH);
     automatic int first = (truth.secondary_index - (SIGNS - 1) + SECONDARY_LEN) % SECONDARY_LEN;
     automatic int second = 0;
     for (int shift = 1; shift < SECONDARY_LEN; shift++) begin
