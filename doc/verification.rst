@@ -294,7 +294,9 @@ Tests
        requests together, and the others are stopped. One is stopped while its search runs, and one is
        stopped and restarted while its request waits.
        Both results must be counted stale, the restarted channel keeps the secondary index of its
-       restart, and the other two take their results as the generator's secondary code predicts
+       restart, and the other two take their results as the generator's secondary code predicts.
+       Every record after a sync must have the generator's secondary index and chip in the middle of
+       the code period it closes, and its code phase at its last sample must be within a quarter chip
    * - ``top_side_peak`` (long)
      - Two channels start half a chip early and late, on the BOC(1,1) side peaks, with the SLL
        closed. Each must make exactly one side-peak step after the lock-count limit of dumps beyond a
@@ -913,9 +915,11 @@ table says otherwise. The wall times were taken on the shared machine under load
      - 42 min
    * - ``top_sync_gen``
      - survey, lite
-     - pass (240 ms). The four results came 1,824 to 1,840 cycles apart, so each request waited for
-       the one before it, and both STOPs were taken within 126 cycles of the first result
-     - 47 min, 25 min
+     - pass on ``amber`` (240 ms of sample time, 535 and 526 checks), with the labels read in the
+       middle of the code period. The four results came 1,824 to 1,840 cycles apart, so each request
+       waited for the one before it, and both STOPs were taken within 126 cycles of the first result.
+       The two runs were made side by side
+     - 26 min, 17 min
    * - ``top_side_peak``
      - survey, lite
      - pass (270 ms). Each channel made one step 120 to 160 ms after its start. The survey run was
@@ -935,7 +939,7 @@ five 20 ms intervals of each had closed with no failed check. The intervals acro
 reached. ``top_sec_sync`` also passed in lite on ``birch`` (249 ms of sample time, 111 checks, 21 min).
 The last timing changes to the lanes' accumulators and products, the loop filter, the C/N0 estimator, the
 channel manager's move check and the acquisition power stage went in after every long run above
-except ``top_sustained``, ``top_sec_sync`` and the survey runs of ``top_reacq`` and ``top_reacq_stop``. They keep
+except ``top_sustained``, ``top_sec_sync``, ``top_sync_gen`` and the survey runs of ``top_reacq`` and ``top_reacq_stop``. They keep
 every result bit for bit by design, and their own unit tests and ``top_track`` passed on them, but
 the other long runs were not repeated on them. The two survey runs of ``top_reacq`` and
 ``top_reacq_stop`` ran side by side, each with about a third of a core of the loaded machine.
