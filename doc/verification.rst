@@ -623,6 +623,9 @@ The rows that needed new checks, and the rows that are not killed, are these:
    * - M12, M33
      - waived
      - Equivalent, as ``dv/mutants/open.tsv`` explains
+   * - M41
+     - proved
+     - Equivalent, proved by ``kg_code_fetch_m41_small`` (see "Formal proofs")
    * - M38
      - ``timing_steer``
      - A 1PPS time whose first cycle and per-second correction add up to exactly one sample, for every
@@ -741,6 +744,12 @@ other than the followed one the other value.
        holds in ``a_pending_active``)
      - unbounded (PDR)
      - pass, 15 s, after the fix described below (failed at step 10 before it)
+   * - ``kg_code_fetch_m41_small``
+     - ``kg_code_fetch_stream`` and its copy with mutant M41, 4 slots of 96 bits
+     - Both copies give the same outputs (``a_same_outputs``), with equal storage and no buffer bit
+       set at or above the held count as invariants
+     - unbounded (k-induction, depth 1)
+     - pass, 70 s
 
 The times come from runs of ``make formal`` on the shared 8-core machine. The synchronous FIFO and
 channel manager rows come from a run that took 172 s in all, 70 s of it in the channel manager's
@@ -754,6 +763,19 @@ proof by ABC (BMC3) took 22 to 46 s at depth 12 and 116 s at depth 13, and the t
 with every further step. Within 12 cycles both tagged events can pass through every stage, from the
 lane queue and the batch count to the output register, and a planted fault that sends the higher
 lane first fails at step 4.
+
+The mutant proof is a miter. The proof writes the mutated copy of ``kg_code_fetch_stream`` into its
+own build folder with ``sed`` and stops if the mutated line is missing, so no mutated RTL is
+committed. Both copies take the same inputs from reset and start from the same unreset storage
+(buffers and pointers). The copies can differ only when a refill lands on a held count of exactly
+zero, so the proof rests on the buffer bits at and above the held count staying zero. A deficit of
+exactly 128 is the one exception, because the 7-bit drop is then zero and the landing word is kept
+whole, and the invariant allows for it. PDR had not finished after 70 s without the invariants.
+K-induction with them took 59 to 70 s with Bitwuzla (70 s in a run of ``make formal`` held to one
+core) and 174 s with Boolector, and Yices had not finished after two minutes. The assumptions
+matter. With unmasked refill bits allowed, a bounded run fails at step 4 (a 1-bit refill of
+``0x01000042`` after a restart, then a step and a refill in one cycle, after which the original
+holds ``0x00800021`` and the copy holds zero).
 
 Each harness assumes what the block's users guarantee, and the bound checkers check those
 guarantees in simulation:
@@ -783,6 +805,12 @@ guarantees in simulation:
      - The loop engine reports loss of lock once per channel generation, since a channel leaves the
        pull-in or locked state once
      - ``a_loss_once``
+   * - ``kg_code_fetch_stream``
+     - A refill lands in one slot at a time and only after a restart of that slot since reset. Its
+       bits are zero at and above its count, and the held count before it plus its count is at most
+       the buffer size (96)
+     - ``a_append_one_slot`` and ``a_append_fits`` only. The restart and the mask come from the
+       fetch unit's landing register and are not checked by an assertion
 
 In simulation the FIFO checkers keep a copy of every entry, placed by their own counts of pushes and
 pops, and check each pop against the copy (``a_copy_order``), which covers every entry where the
