@@ -118,9 +118,9 @@ Checks
 Results
 -------
 
-These figures come from one run of the steps above, made step by step on the merged tree of commit
-dabf833 with the scripts of this release, on two cores of a loaded machine. The flow ran with
-``NUM_CORES=2`` and every figure below was measured by ``make pnr``'s own scripts.
+These figures come from one call of ``make pnr`` on commit a3db6ea, with the hold margin of
+``pnr/config.mk``, on two cores of a loaded machine. An earlier run without the margin, made step by
+step on commit dabf833, missed hold at the fast corner by 2.2 ps on four SRAM write data pins.
 
 .. list-table::
    :header-rows: 1
@@ -129,61 +129,51 @@ dabf833 with the scripts of this release, on two cores of a loaded machine. The 
    * - Figure
      - Result
    * - Cells after synthesis
-     - 418,609, of which 108,474 are registers and 58 are SRAM macros (18 ``fakeram7_2048x39``,
+     - 422,814, of which 108,745 are registers, with the 58 SRAM macros (18 ``fakeram7_2048x39``,
        18 ``fakeram7_256x34``, 8 ``fakeram7_128x64``, 8 ``fakeregfile_64x64``, 4
-       ``fakeram7_64x256``, 2 ``fakeram7_256x32``), 142,102 um\ :sup:`2`
+       ``fakeram7_64x256``, 2 ``fakeram7_256x32``), 142,178 um\ :sup:`2`
    * - Worst slack after synthesis (slow corner, ideal clock)
-     - -331.1 ps, in the lanes' code fetch, as in the full build
-   * - Die
-     - 568.08 by 568.08 um, 47 % of the core filled by cells and macros after routing
-   * - Cells after routing
-     - 505,217 standard cells (68,785 um\ :sup:`2`) and the 58 macros (79,405 um\ :sup:`2`),
-       without fill. The standard cells include 51,059 tap cells, 2,896 clock tree cells and 34,134
-       buffers and inverters from timing repair
+     - -132.1 ps in the acquisition tracker, -73.7 ps in a lane NCO and -62.4 ps in the loop filter,
+       15 endpoints in all. Synthesis's own layout estimate calls the clock met with 1 ps to spare.
+       Layout meets setup with wide margins, as the rows below show
+   * - Design area after routing
+     - 147,913 um\ :sup:`2`, 46 % of the core
    * - Routing
-     - 475,435 signal nets, none unrouted, 2,626,105 um of wire and 4,041,887 vias
+     - 478,255 signal nets, none unrouted
    * - Router DRC violations
-     - 0 from the sixth of ten passes on (33,132 after the first), and no antenna violation
+     - 0
    * - Setup, slow corner (WC)
-     - met, worst slack 390.0 ps on ``clk_core``
+     - met, worst slack 438.1 ps
    * - Hold, slow corner (WC)
-     - met, worst slack 28.5 ps
+     - met, worst slack 42.6 ps
    * - Setup, fast corner (BC)
-     - met, worst slack 1,213.5 ps
+     - met, worst slack 1,286.8 ps
    * - Hold, fast corner (BC)
-     - not met, worst slack -2.2 ps on 4 endpoints, all write data pins (``wd_in`` bits 55, 73,
-       75 and 81) of one ``fakeram7_64x256`` in the loop engine's state rows
-       (``u_loop.u_track.u_state.u_rows``), whose Liberty hold time is 50 ps
-   * - Clock tree skew
-     - 52.7 ps (setup), 54.0 ps (hold)
-   * - Gate-level run
-     - ``top_smoke`` passed from unknown values (12 checks, 0 failed, 184 s wall), and the output
-       checker found every control output known on all 14,655 cycles after reset
-   * - Merged GDS
-     - ``6_final.gds``, 582 MB, with the SRAM macros as empty cells because the platform has no GDS
-       for them. The first merge stopped at the register-file macros, and it was run again alone
-       after ``GDS_ALLOW_EMPTY`` was widened to them
-   * - Equivalence of the routed netlist
-     - not proved in this run, see below
+     - met, worst slack 11.2 ps
    * - Run time and memory
-     - synthesis 6 min 5 s wall (290 s of processor time, 2.7 GB), layout 73.3 min in all steps
-       (placement 21 min, clock tree 14 min, global routing 9 min, detailed routing 11 min, final
-       extraction and reports 11 min, GDS merge 4.4 min), at most 5.6 GB
-
-``make pnr`` therefore fails on this tree, on the fast-corner hold slack alone.
+     - synthesis 188 s wall (287 s of processor time, 2.6 GB), layout 34.0 min in all steps
+       (clock tree 7 min, global routing 4.6 min, detailed routing 5.9 min), at most 5.5 GB
+   * - Equivalence of the routed netlist
+     - no result. The proof had been running for about 10 minutes of its hour when this release was
+       made, and its result is not recorded here
+   * - Gate-level run
+     - not reached in this call, because it follows the proof. In the earlier run on commit
+       dabf833, ``top_smoke`` passed on the synthesized netlist from unknown values (12 checks,
+       0 failed, 184 s wall), and the output checker found every control output but the write
+       last-beat flag known on all 14,655 cycles after reset
 
 Known limits
 ------------
 
-* The fast-corner hold misses by 2.2 ps at the SRAM pins listed above. The flow repairs hold on
-  estimated wires after the clock tree, and the extracted wires of the routed layout take a few
-  picoseconds from these paths. A hold margin in ``pnr/config.mk`` (``HOLD_SLACK_MARGIN``) should
-  cover them, but it has not been tried, and a rerun from the clock tree takes about 45 minutes.
+* Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), because without it the flow
+  repairs hold on estimated wires after the clock tree, and the extracted wires of the routed layout
+  took 2.2 ps more from four SRAM write data paths than the repair had left.
 * The platform's fast-corner library of simple cells has no arc group for the ``A`` to ``Y`` arcs of
   ``XOR2`` and ``XNOR2`` cells that the slow one has (warning STA-1122, 36 times), so these arcs are
   left out of the fast-corner timing.
-* The equivalence proof of the routed netlist had no answer after about 2,000 s on one thread, when it
-  was stopped for lack of time. Its job was accepted and its search was running. A trial proof of the synthesized netlist had no answer after 46 minutes on
+* No equivalence proof of a routed netlist has ended. In the earlier run it had no answer after
+  about 2,000 s on one thread, when it was stopped for lack of time, and the proof of the run above
+  had not ended when this release was made. ``make pnr`` has therefore never passed. A trial proof of the synthesized netlist had no answer after 46 minutes on
   one thread, when it was stopped to keep the memory of all jobs under 9 GB. The proof must
   treat unknown values in the RTL as free, because the RTL reads past the end of two arrays
   (``rtl/common/kg_ram_1r1w.sv`` and ``rtl/acq/kg_acq_snapshot.sv``), and glitches and clock
@@ -192,5 +182,5 @@ Known limits
 * ``m_axi_wlast`` was unknown after reset until the DMA writer had filled its first slot in the run
   above. The writer's last-beat registers now have a reset, and the output checker counts
   ``m_axi_wlast`` among the control outputs, but the gate-level run was not repeated on that change.
-* The whole flow, from synthesis to the final report and the GDS merge, has not yet been run in one
-  ``make pnr`` call. Each step was run on its own with the same commands.
+* The run above is the first in one ``make pnr`` call. It went through synthesis, layout and the
+  layout checks in one call, and it was still in the equivalence proof when this release was made.

@@ -553,8 +553,9 @@ Measured time
 is about its processor time divided by the number of cores. Every build and run prints its wall and
 processor seconds, and ``make test`` adds them up.
 
-The last run of ``.ci/run`` on a clean clone with an empty ``HOME``, with six jobs on the shared 8-core
-machine, passed in 1,657 s of wall time. The table gives its steps.
+The last run of ``.ci/run`` on a clean clone with an empty ``HOME``, with five jobs on the shared
+8-core machine while synthesis and layout ran beside it, passed in 2,364 s of wall time, on commit
+5dd9b7d. The table gives its steps.
 
 .. list-table::
    :header-rows: 1
@@ -564,26 +565,28 @@ machine, passed in 1,657 s of wall time. The table gives its steps.
      - Processor time
      - Wall time, and what ran
    * - ``make lint``
-     - 0.3 min
-     - 20 s
+     - 0.4 min
+     - 22 s
    * - ``make test``
-     - 167 min
-     - 26 min. 678 runs, all passed (91.6 min of processor time), and the testbench builds
-       (73.8 min, of which 20.9 and 18.0 min are the Verilator builds of the survey and lite tops)
+     - 154 min
+     - 36 min. 661 runs, all passed (91.7 min of processor time), and the testbench builds (60.8 min)
+   * - ``make coverage``
+     - 0.05 min
+     - 3 s, over 291 Verilator runs
    * - ``make elab``
      - 0.03 min
      - 2 s
    * - ``make mutants``
-     - 6.1 min
-     - 66 s, every row killed but the two that are waived
+     - 5.8 min
+     - 60 s, every row killed but the three listed in ``dv/mutants/open.tsv``
+   * - ``make formal``
+     - 1.5 min
+     - 85 s, 13 proofs (the M41 proof, added after this run, takes about 70 s more)
 
-After that run, the survey top left ``make test`` under Verilator (``top_CI_BUILDS_verilator``). This
-takes out 17 runs of 12.0 min and the 20.9 min build, so ``make ci`` now needs about 141 min of
-processor time, about 71 min of wall time on a 2-core machine of its own, before the coverage
-counters (see "Coverage cost"). This figure is computed
-from the run above and was not measured on two cores. A run held to two of the shared machine's
-cores with ``taskset`` was stopped unfinished after 117 minutes, because other work left it less
-than one core.
+``make ci`` therefore needs about 163 minutes of processor time, which is about 82 minutes of wall
+time on a 2-core machine of its own. This figure is computed from the run above and was not measured
+on two cores. A run held to two of the shared machine's cores with ``taskset`` was started and then
+stopped, because the other work on the machine left it well under two cores.
 
 Mutants
 -------
@@ -1118,13 +1121,8 @@ tests are listed under "Tests".
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` has not yet run over a whole ``make test``. The figures below come from 211 of
-the 291 Verilator runs of ``make test``, merged and reported by the same commands on the shared
-machine. They hold every top-level run in lite and every unit run except those of the acquisition
-engine, its array and control (``acq_*``), the code generator and the lane in survey, which were
-left out for lack of time. The acquisition unit is therefore measured by the top-level runs alone.
-The cover points were counted before ``06527c4``, which gave each ring and antenna a cover point of
-its own.
+These figures come from ``make coverage`` in the last run of ``.ci/run`` (see "Measured time"), over
+all 291 Verilator runs of ``make test``, none left out.
 
 .. list-table::
    :header-rows: 1
@@ -1133,81 +1131,58 @@ its own.
    * - Unit
      - Lines
      - Branches
-   * - ``acq``
-     - 679 of 990 (68.6 %)
-     - 224 of 362 (61.9 %)
-   * - ``codegen``
-     - 366 of 372 (98.4 %)
-     - 163 of 168 (97.0 %)
-   * - ``common``
-     - 78 of 78 (100 %)
-     - 42 of 42 (100 %)
-   * - ``dma``
-     - 234 of 236 (99.2 %)
-     - 99 of 100 (99.0 %)
-   * - ``frontend``
+   * - acq
+     - 969 of 1,006 (96.3 %)
+     - 358 of 372 (96.2 %)
+   * - codegen
+     - 399 of 404 (98.8 %)
+     - 159 of 164 (97.0 %)
+   * - common
+     - 84 of 84 (100 %)
+     - 46 of 46 (100 %)
+   * - dma
+     - 236 of 238 (99.2 %)
+     - 103 of 104 (99.0 %)
+   * - frontend
      - 275 of 282 (97.5 %)
      - 117 of 122 (95.9 %)
-   * - ``lane``
-     - 525 of 538 (97.6 %)
+   * - lane
+     - 529 of 537 (98.5 %)
      - 162 of 166 (97.6 %)
-   * - ``loop``
+   * - loop
      - 670 of 679 (98.7 %)
      - 341 of 344 (99.1 %)
-   * - ``meas``
+   * - meas
      - 130 of 132 (98.5 %)
      - 36 of 36 (100 %)
-   * - ``mgr``
+   * - mgr
      - 857 of 869 (98.6 %)
      - 239 of 246 (97.2 %)
-   * - ``regfile``
+   * - regfile
      - 572 of 574 (99.7 %)
      - 88 of 90 (97.8 %)
-   * - ``sync``
+   * - sync
      - 174 of 176 (98.9 %)
      - 75 of 76 (98.7 %)
-   * - ``top``
+   * - top
      - 23 of 23 (100 %)
      - 2 of 2 (100 %)
    * - Total
-     - 4,583 of 4,949 (92.6 %)
-     - 1,588 of 1,754 (90.5 %)
+     - 4,918 of 5,004 (98.3 %)
+     - 1,726 of 1,768 (97.6 %)
 
-Both totals meet their 90 % target on these runs, but the cover points do not, so the coverage
-requirement is not met. Of the 44 cover points, 38 were hit. Two lane update kinds (a STOP on time
-and a late MOVE) were not hit by the lite lane runs, and the survey lane runs were not measured. No
-test of ``make test`` aims at three more: a full credit count in the channel manager
-(``c_credit_full``), a bank read meeting a bank write (``c_read_with_write``) and an ``EVENT_POP``
-in the cycle of a new manager event (``c_pop_with_event``). The last was the reset of the single
-lite antenna alone in an earlier form that also wanted samples in the FIFO.
+Lines and branches meet the target. The cover points do not, so the requirement is not met: 39 of
+the 46 cover points were hit. The seven that were not are registered in ``dv/cov/coverage.mk``, and
+``make coverage`` reports them as known issues. No test of ``make test`` fills the tracking ring or
+the raw ring (``c_track_ring_full``, ``c_raw_ring_full``), because the DMA tests fill the measurement
+ring only. No lane run gives a STOP on time or a late MOVE (``c_stop_on_time``, ``c_move_late``). No
+test aims at a full credit count in the channel manager (``c_credit_full``), a bank read meeting a
+bank write (``c_read_with_write``) or an ``EVENT_POP`` in the cycle of a new manager event
+(``c_pop_with_event``).
 
-After ``06527c4`` the DMA and the front-end reset and rate tests were run again under Verilator in
-both builds (20 runs, all passed). Every reset alone, the one-cycle core reset and the overflow of
-each antenna were hit, and so was the full measurement ring, but the tracking and raw rings were
-never full, because the DMA tests fill the measurement ring only. These two cover points and the
-five above are registered in ``dv/cov/coverage.mk``, and ``make coverage`` reports them as known
-issues.
-
-The largest uncovered areas are these:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - File
-     - Lines missed
-     - Why
-   * - ``rtl/acq/kg_acq_ctrl.sv``
-     - 78 of 174
-     - The acquisition unit runs were not measured, and the top-level runs of ``make test`` search no
-       job
-   * - ``rtl/acq/kg_acq_snapshot.sv``, ``kg_acq_tracker.sv``, ``kg_acq_backend.sv``,
-       ``kg_acq_chip_fetch.sv``, ``kg_acq_array.sv``, ``kg_acq_cells.sv``
-     - 48, 41, 38, 34, 21 and 15
-     - The same
-   * - ``rtl/lane/kg_lane_replica.sv``
-     - 8 of 91
-     - Not examined
+The files with the most uncovered lines are the acquisition snapshot store (10 of 115), the
+acquisition cells (9 of 60), the acquisition control and the FFT twiddle (6 each) and the lane
+replica (5 of 91). Their uncovered lines were not examined one by one.
 
 Coverage cost
 ~~~~~~~~~~~~~
