@@ -154,7 +154,7 @@ step on commit dabf833, missed hold at the fast corner by 2.2 ps on four SRAM wr
      - synthesis 188 s wall (287 s of processor time, 2.6 GB), layout 34.0 min in all steps
        (clock tree 7 min, global routing 4.6 min, detailed routing 5.9 min), at most 5.5 GB
    * - Equivalence of the routed netlist
-     - no result. The proof had been running for about 10 minutes of its hour when this release was
+     - no result. The proof had been running for about 40 minutes of its hour when this release was
        made, and its result is not recorded here
    * - Gate-level run
      - not reached in this call, because it follows the proof. In the earlier run on commit

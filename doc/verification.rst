@@ -553,9 +553,9 @@ Measured time
 is about its processor time divided by the number of cores. Every build and run prints its wall and
 processor seconds, and ``make test`` adds them up.
 
-The last run of ``.ci/run`` on a clean clone with an empty ``HOME``, with five jobs on the shared
-8-core machine while synthesis and layout ran beside it, passed in 2,364 s of wall time, on commit
-5dd9b7d. The table gives its steps.
+The last run of ``.ci/run`` on a clean clone with an empty ``HOME``, with six jobs on the shared
+8-core machine while an equivalence proof ran beside it, passed in 1,793 s of wall time, on commit
+d71ec72. The table gives its steps.
 
 .. list-table::
    :header-rows: 1
@@ -565,25 +565,25 @@ The last run of ``.ci/run`` on a clean clone with an empty ``HOME``, with five j
      - Processor time
      - Wall time, and what ran
    * - ``make lint``
-     - 0.4 min
-     - 22 s
+     - 0.3 min
+     - 19 s
    * - ``make test``
-     - 154 min
-     - 36 min. 661 runs, all passed (91.7 min of processor time), and the testbench builds (60.8 min)
+     - 162 min
+     - 26 min. 661 runs, all passed (99.2 min of processor time), and the testbench builds (61.4 min)
    * - ``make coverage``
-     - 0.05 min
-     - 3 s, over 291 Verilator runs
+     - 0.07 min
+     - 4 s, over 291 Verilator runs
    * - ``make elab``
      - 0.03 min
      - 2 s
    * - ``make mutants``
-     - 5.8 min
-     - 60 s, every row killed but the three listed in ``dv/mutants/open.tsv``
+     - 6.7 min
+     - 73 s, every row killed but the three listed in ``dv/mutants/open.tsv``
    * - ``make formal``
-     - 1.5 min
-     - 85 s, 13 proofs (the M41 proof, added after this run, takes about 70 s more)
+     - 2.8 min
+     - 157 s, 14 proofs
 
-``make ci`` therefore needs about 163 minutes of processor time, which is about 82 minutes of wall
+``make ci`` therefore needs about 172 minutes of processor time, which is about 86 minutes of wall
 time on a 2-core machine of its own. This figure is computed from the run above and was not measured
 on two cores. A run held to two of the shared machine's cores with ``taskset`` was started and then
 stopped, because the other work on the machine left it well under two cores.
@@ -1121,8 +1121,8 @@ tests are listed under "Tests".
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-These figures come from ``make coverage`` in the last run of ``.ci/run`` (see "Measured time"), over
-all 291 Verilator runs of ``make test``, none left out.
+These figures come from ``make coverage`` in the last two runs of ``.ci/run`` (see "Measured time"), which gave the
+same figures over all 291 Verilator runs of ``make test``, none left out.
 
 .. list-table::
    :header-rows: 1
