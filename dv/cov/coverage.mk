@@ -9,10 +9,10 @@ COVERAGE_RUNS = $(filter %.verilator,$(CI_RUNS))
 
 # Shortfalls registered as known issues, each with its reason: line, branch or cover:<file>:<name>
 
-# Not hit by the lite lane runs. The survey lane runs were not measured
+# Not hit by any lane run of make test in either build
 COVERAGE_KNOWN += cover:kg_lane_nco_chk.sv:c_stop_on_time cover:kg_lane_nco_chk.sv:c_move_late
 
-# Not hit by the runs measured so far, and no test of make test aims at them
+# Not hit by make test, where no test aims at them
 COVERAGE_KNOWN += cover:kg_mgr_chk.sv:c_credit_full
 COVERAGE_KNOWN += cover:kg_regfile_banks_chk.sv:c_read_with_write cover:kg_regfile_chk.sv:c_pop_with_event
 
