@@ -13,6 +13,7 @@ module tb_lane;
   `include "lane_dump_order.svh"
   `include "lane_updates.svh"
   `include "lane_capture_epoch.svh"
+  `include "lane_stop_move.svh"
 
   // Stop when +test names no test of this testbench
   initial begin
@@ -22,7 +23,8 @@ module tb_lane;
       "lane_full_scale",
       "lane_dump_order",
       "lane_updates",
-      "lane_capture_epoch":
+      "lane_capture_epoch",
+      "lane_stop_move":
       ;
       default:
       $fatal(1, "tb_lane: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());

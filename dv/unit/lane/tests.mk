@@ -28,3 +28,7 @@ lane_updates_SEEDS := amber birch
 TESTS += lane_capture_epoch
 lane_capture_epoch_BENCH := lane
 lane_capture_epoch_SEEDS := amber birch
+
+TESTS += lane_stop_move
+lane_stop_move_BENCH := lane
+lane_stop_move_SEEDS := amber birch
