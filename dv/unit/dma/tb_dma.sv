@@ -17,11 +17,12 @@ module tb_dma;
   `include "dma_rings.svh"
   `include "dma_raw.svh"
   `include "dma_reset.svh"
+  `include "dma_ring_full.svh"
 
   // Stop when +test names no test of this testbench
   initial begin
     case (kg_tb_test_pkg::test_name())
-      "dma_rings", "dma_raw", "dma_reset": ;
+      "dma_rings", "dma_raw", "dma_reset", "dma_ring_full": ;
       default:
       $fatal(1, "tb_dma: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase

@@ -15,3 +15,7 @@ dma_raw_SEEDS := amber birch
 TESTS += dma_reset
 dma_reset_BENCH := dma
 dma_reset_SEEDS := amber birch
+
+TESTS += dma_ring_full
+dma_ring_full_BENCH := dma
+dma_ring_full_SEEDS := amber birch
