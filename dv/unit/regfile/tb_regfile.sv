@@ -658,6 +658,7 @@ module tb_regfile;
   endtask
 
   `include "tb_regfile_strobes.svh"
+  `include "tb_regfile_races.svh"
 
   initial begin
     int unsigned seed;
@@ -671,6 +672,8 @@ module tb_regfile;
       "regfile_map": test_map();
       "regfile_race": test_race();
       "regfile_strobes": test_strobes();
+      "regfile_bank_race": test_bank_race();
+      "regfile_pop_event": test_pop_event();
       default: check(1'b0, $sformatf("unknown test '%s'", name));
     endcase
     $display("%s: %0d passed, %0d failed", name, passed, failed);

@@ -15,3 +15,11 @@ regfile_race_SEEDS := amber
 TESTS += regfile_strobes
 regfile_strobes_BENCH := regfile
 regfile_strobes_SEEDS := amber
+
+TESTS += regfile_bank_race
+regfile_bank_race_BENCH := regfile
+regfile_bank_race_SEEDS := amber birch
+
+TESTS += regfile_pop_event
+regfile_pop_event_BENCH := regfile
+regfile_pop_event_SEEDS := amber birch
