@@ -988,6 +988,71 @@ module tb_mgr;
     check(late_starts == 0, $sformatf("%0d late commands", late_starts));
   endtask
 
+  // Test: a burst of STARTs to one lane fills the command credits
+  localparam int CREDITS = 4;
+  localparam int LOAD_SAMPLES = (BUILD_NAME == "survey") ? 49 : 21;
+
+  task automatic test_credit_full();
+    host_cmd_t cmds[8];
+    longint accepted_at[$];
+    int in_flight;
+    int accepted_before;
+    $display("%s: eight host STARTs to the channels of lane 0", name);
+    engine_ready <= 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      cmds[k] = random_start(k);
+      cmds[k].antenna = '0;
+      cmds[k].loop_cfg.stream_mode = 1'b0;
+    end
+    fork
+      begin
+        for (int k = 0; k < 8; k++) begin
+          cmds[k].ref_sample = sample_now;
+          send_cmd(cmds[k]);
+          accepted_at.push_back(cycle_count);
+        end
+      end
+      begin
+
+        // Look between the lane's first and second load, when every credit is taken
+        while (lane_seen.size() < 1) @(posedge clk);
+        wait_cycles(FETCH_LOAD_CYCLES / 2);
+        in_flight = accepted_at.size() - lane_seen.size();
+        $display("%s: %0d commands taken, %0d reached the lane", name, accepted_at.size(), lane_seen.size());
+        check(in_flight == CREDITS, $sformatf("%0d commands in flight with the lane held, expected %0d", in_flight,
+                                              CREDITS));
+        check(host_cmds.valid && !host_cmds.ready, "a command beyond the credits was not held off");
+        check(status.cmd_busy, "busy low with commands in flight");
+
+        // Take one command only for each START the lane takes
+        accepted_before = accepted_at.size();
+        while (lane_seen.size() < 2) @(posedge clk);
+        wait_cycles(FETCH_LOAD_CYCLES / 2);
+        check(accepted_at.size() == accepted_before + 1, $sformatf(
+              "%0d commands taken for one lane load", accepted_at.size() - accepted_before));
+      end
+    join
+    wait_idle();
+
+    // Every START reaches the lane unchanged, in order, one code-fetch interval apart
+    check(lane_seen.size() == 8, $sformatf("%0d starts reached the lane, expected 8", lane_seen.size()));
+    for (int k = 0; k < lane_seen.size() && k < 8; k++) begin
+      check(lane_seen[k].channel == k && lane_seen[k].payload.op == CMD_START && lane_seen[k].gen == 1 &&
+                lane_seen[k].payload.nco.carr_rate == cmds[k].carr_rate && lane_seen[k].payload.pilot_code ==
+                cmds[k].pilot_code, $sformatf("start %0d reached the lane as channel %0d %s gen %0d", k,
+                                              lane_seen[k].channel, lane_seen[k].payload.op.name(), lane_seen[k].gen));
+      if (k > 0) begin
+        check(longint'(lane_seen[k].apply - lane_seen[k-1].apply) == LOAD_SAMPLES, $sformatf(
+              "start %0d applies %0d samples after the one ahead, expected %0d", k,
+              longint'(lane_seen[k].apply - lane_seen[k-1].apply), LOAD_SAMPLES));
+      end
+    end
+    check(loop_seen.size() == 8, $sformatf("%0d loop items, expected 8", loop_seen.size()));
+    check(status.active == NUM_CHANNELS'(8'hFF), "the eight channels are active");
+    check(error_events == 0 && status.cmd_error_count == 0, "a start was refused");
+    check(late_starts == 0, $sformatf("%0d late starts", late_starts));
+  endtask
+
   initial begin
     int unsigned seed;
     string seed_name;
@@ -1018,6 +1083,7 @@ module tb_mgr;
       "mgr_reacq_capture": test_reacq_capture();
       "mgr_commands": test_commands();
       "mgr_reset": test_reset();
+      "mgr_credit_full": test_credit_full();
       default: check(1'b0, $sformatf("unknown test '%s'", name));
     endcase
     if (name == "mgr_result_handoff") check(status.event_drop_count == '0, "no event dropped");

@@ -39,3 +39,7 @@ mgr_reacq_capture_SEEDS := amber
 TESTS += mgr_reset
 mgr_reset_BENCH := mgr
 mgr_reset_SEEDS := amber
+
+TESTS += mgr_credit_full
+mgr_credit_full_BENCH := mgr
+mgr_credit_full_SEEDS := amber birch
