@@ -105,6 +105,9 @@ Tests
      - Stale generations, command and loop update on one sample, move ahead of loop updates, reset
    * - ``lane_capture_epoch``
      - Capture on a sample that is also a code epoch
+   * - ``lane_stop_move``
+     - A STOP on the sample that ends an interval and one a sample earlier, dumps and late count, two late
+       MOVEs (by 2 and 300 samples) applied and counted with no phase correction
    * - ``lane_full_scale`` (long)
      - A worst-case 10 ms dump with no overflow
    * - ``loop_cordic``, ``loop_divider``, ``loop_log2``
@@ -215,6 +218,9 @@ Tests
    * - ``mgr_reset``
      - Reset with commands, jobs and a reacquisition in flight, ports low in reset and in the first
        cycle after it
+   * - ``mgr_credit_full``
+     - Eight host STARTs to one lane hold four commands in flight and the host port low, then reach the
+       lane unchanged and in order, one code-fetch interval apart
    * - ``timing_pps``
      - Random periods, widths and first times in both polarities, a single pulse, a zero width, a
        disable in mid-pulse
@@ -233,6 +239,12 @@ Tests
    * - ``regfile_strobes``
      - Every write-only strobe, the job window and push, the event window and the new interrupt bits at
        the offsets of the C header
+   * - ``regfile_bank_race``
+     - A bank read from two cycles before to six cycles after a partial bank write, to the same word,
+       another word and another bank, the merged word after it
+   * - ``regfile_pop_event``
+     - Event pops with a new event in the cycle before, the cycle of and the cycle after the pop pulse,
+       every event read in order and ``MGR_EVENT`` set by each new one
    * - ``meas_latch``
      - Epoch scheduling, record contents and missed epochs
    * - ``dma_rings``
@@ -242,6 +254,9 @@ Tests
      - Raw capture contents and sample numbers for both sources
    * - ``dma_reset``
      - Core reset in mid-burst with the memory reset with it, a write in the first cycle after reset
+   * - ``dma_ring_full``
+     - The tracking and raw rings filled to their read index, the entries dropped and counted with no
+       stall of the producer or of the other rings, the sequence gap the host sees
    * - ``top_smoke``
      - Identity registers, code-generator ready, sample time, an access in the first cycle after reset
    * - ``top_track``
@@ -1171,14 +1186,51 @@ same figures over all 291 Verilator runs of ``make test``, none left out.
      - 4,918 of 5,004 (98.3 %)
      - 1,726 of 1,768 (97.6 %)
 
-Lines and branches meet the target. The cover points do not, so the requirement is not met: 39 of
-the 46 cover points were hit. The seven that were not are registered in ``dv/cov/coverage.mk``, and
-``make coverage`` reports them as known issues. No test of ``make test`` fills the tracking ring or
-the raw ring (``c_track_ring_full``, ``c_raw_ring_full``), because the DMA tests fill the measurement
-ring only. No lane run gives a STOP on time or a late MOVE (``c_stop_on_time``, ``c_move_late``). No
-test aims at a full credit count in the channel manager (``c_credit_full``), a bank read meeting a
-bank write (``c_read_with_write``) or an ``EVENT_POP`` in the cycle of a new manager event
-(``c_pop_with_event``).
+Lines and branches meet the target. In that run 39 of the 46 cover points were hit, and the seven
+that were not were registered as known issues. Each of them now has a unit test that aims at it and
+checks the unit's behaviour there against its section of the specification. A merge of the 20
+Verilator runs of these five tests (both builds, seeds ``amber`` and ``birch``) was read with
+``dv/cov/report.py``, which gave the hits below, so the seven are no longer registered in
+``dv/cov/coverage.mk``. ``make coverage`` has not been run over a full ``make test`` with these
+tests, so the figures above do not include them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 10 38
+
+   * - Cover point
+     - Test
+     - Hits
+     - Case
+   * - ``c_stop_on_time``
+     - ``lane_stop_move``
+     - 8
+     - A STOP on the sample that ends an interval and one a sample earlier
+   * - ``c_move_late``
+     - ``lane_stop_move``
+     - 8
+     - MOVEs 2 and 300 samples late
+   * - ``c_credit_full``
+     - ``mgr_credit_full``
+     - 64
+     - Eight host STARTs to one lane, which takes one per code-fetch interval
+   * - ``c_read_with_write``
+     - ``regfile_bank_race``
+     - 12
+     - A bank read from two cycles before to six cycles after a bank write
+   * - ``c_pop_with_event``
+     - ``regfile_pop_event``
+     - 106
+     - A new manager event in the cycle of the ``EVENT_POP`` pulse
+   * - ``c_track_ring_full``, ``c_raw_ring_full``
+     - ``dma_ring_full``
+     - 1,610 and 34,154
+     - The tracking ring with its host stopped, and a raw capture of seven blocks into a ring of four
+
+A read of a bank word accepted after the handshake of a write to that word and before its response
+may return the old or the new word, because the register file's section does not say which, so
+``regfile_bank_race`` accepts either there. In the runs, a read accepted one or two cycles after the
+write's handshake returned the old word and a later one the new word.
 
 The files with the most uncovered lines are the acquisition snapshot store (10 of 115), the
 acquisition cells (9 of 60), the acquisition control and the FFT twiddle (6 each) and the lane

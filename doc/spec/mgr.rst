@@ -348,6 +348,9 @@ test                    what it checks
 ``mgr_reset``           reset with commands, jobs and a reacquisition in flight, ports low in
                         reset and in the first cycle after it, a command and a push held over
                         that cycle
+``mgr_credit_full``     eight host STARTs to the channels of one lane, four commands in flight
+                        and the host port held low until the lane takes the next START, then
+                        every START in order, LOAD samples apart
 ======================  ======================================================================
 
 The manager alone was synthesized for the survey build at the slow corner, and it met the

@@ -134,21 +134,27 @@ raises ``CMD_ERROR`` itself for a refused commit, in addition to the manager's o
 Verification
 ------------
 
-The register file's testbench (``dv/unit/regfile``) runs three tests in both builds under the
+The register file's testbench (``dv/unit/regfile``) runs five tests in both builds under the
 simulator and under Verilator, with the bound checker's assertions on. Its register model is
 generated from the same map as the header and these tables.
 
-===================  ===========================================================================
-test                 what it checks
-===================  ===========================================================================
-``regfile_map``      reset values, status inputs, read-write masks, partial strobes, unmapped
-                     addresses, absent registers, every bank word, an access in the first cycle
-                     after reset
-``regfile_race``     a read and a write in one cycle, commits, refused commits, interrupts, resets
-                     in mid-transfer
-``regfile_strobes``  every write-only strobe, the job window and push, the event window and the new
-                     interrupt bits, at the offsets and shifts of the C header
-===================  ===========================================================================
+=====================  =============================================================================
+test                   what it checks
+=====================  =============================================================================
+``regfile_map``        reset values, status inputs, read-write masks, partial strobes, unmapped
+                       addresses, absent registers, every bank word, an access in the first cycle
+                       after reset
+``regfile_race``       a read and a write in one cycle, commits, refused commits, interrupts, resets
+                       in mid-transfer
+``regfile_strobes``    every write-only strobe, the job window and push, the event window and the
+                       new interrupt bits, at the offsets and shifts of the C header
+``regfile_bank_race``  a bank read from two cycles before to six cycles after a partial bank write,
+                       to the same word, another word and another bank. A read of the same word
+                       accepted after the write's handshake and before its response may return the
+                       old or the new word, because this section does not fix which
+``regfile_pop_event``  event pops with a new event one cycle before, in and one cycle after the pop
+                       pulse, against a model of the manager's queue, every event read in order
+=====================  =============================================================================
 
 Register tables
 ---------------

@@ -8,16 +8,7 @@ export COVERAGE_CONFIG := $(COVERAGE_EXCLUDE)
 COVERAGE_RUNS = $(filter %.verilator,$(CI_RUNS))
 
 # Shortfalls registered as known issues, each with its reason: line, branch or cover:<file>:<name>
-
-# Not hit by any lane run of make test in either build
-COVERAGE_KNOWN += cover:kg_lane_nco_chk.sv:c_stop_on_time cover:kg_lane_nco_chk.sv:c_move_late
-
-# Not hit by make test, where no test aims at them
-COVERAGE_KNOWN += cover:kg_mgr_chk.sv:c_credit_full
-COVERAGE_KNOWN += cover:kg_regfile_banks_chk.sv:c_read_with_write cover:kg_regfile_chk.sv:c_pop_with_event
-
-# The DMA tests fill the measurement ring only, and no top-level test of make test fills a ring
-COVERAGE_KNOWN += cover:kg_dma_chk.sv:c_track_ring_full cover:kg_dma_chk.sv:c_raw_ring_full
+COVERAGE_KNOWN :=
 
 # Merge the passed runs' files, then compare the totals and every cover point with their targets.
 # A run that failed is left out, because make test has reported it, but a passed run without its file fails
