@@ -13,6 +13,7 @@ rtl/if/kg_csr_if.sv
 rtl/if/kg_sec_rd_if.sv
 rtl/if/kg_acq_snap_if.sv
 rtl/if/kg_acq_psum_if.sv
+rtl/if/kg_mgr_cmd_if.sv
 rtl/common/kg_sync_2ff.sv
 rtl/common/kg_sync_fifo.sv
 rtl/common/kg_ram_1p.sv

@@ -317,6 +317,14 @@ Internal releases go first, then result handoffs, then reacquisition predictions
 commands. The manager takes a search result at most every 4 cycles, or every 13 cycles when the
 result starts a channel. Outputs leave in command order on each port.
 
+The pipeline is a module of its own, ``kg_mgr_cmd``, which takes a command in, books the lane port,
+checks the offsets, decides against the channel state and fills the lane and loop output queues.
+``kg_chan_mgr`` keeps the channel state, the pickers, the reacquisition requests and predictions,
+the result handling, the job and event queues and the status, and it connects the two through
+``kg_mgr_cmd_if``. On the manager's side (modport ``manager``) the interface carries the internal
+requests and the channel state, and on the pipeline's side (modport ``pipe``) the admissions, the
+decision of the last stage, every finished prediction and a busy flag.
+
 Verification
 ------------
 

@@ -13,7 +13,7 @@ COVERAGE_RUNS = $(filter %.verilator,$(CI_RUNS))
 COVERAGE_KNOWN += cover:kg_lane_nco_chk.sv:c_stop_on_time cover:kg_lane_nco_chk.sv:c_move_late
 
 # Not hit by make test, where no test aims at them
-COVERAGE_KNOWN += cover:kg_mgr_chk.sv:c_credit_full
+COVERAGE_KNOWN += cover:kg_mgr_cmd_chk.sv:c_credit_full
 COVERAGE_KNOWN += cover:kg_regfile_banks_chk.sv:c_read_with_write cover:kg_regfile_chk.sv:c_pop_with_event
 
 # The DMA tests fill the measurement ring only, and no top-level test of make test fills a ring

@@ -1,12 +1,34 @@
 // Channel manager checker binds
 
-bind kg_chan_mgr kg_mgr_chk #(
+bind kg_chan_mgr kg_mgr_chk u_mgr_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .host_valid     (host_cmds.valid),
+    .host_ready     (host_cmds.ready),
+    .loss_ready     (loss_events.ready),
+    .active         (active),
+    .allocated      (allocated),
+    .reacq_pending  (reacq_pending),
+    .reacq_search   (reacq_search),
+    .release_pending(release_pending),
+    .job_valid      (acq_jobs.valid),
+    .job_ready      (acq_jobs.ready),
+    .job_data       (acq_jobs.data),
+    .host_job_ready (host_jobs.ready),
+    .result_ready   (acq_results.ready),
+    .loss_current   (loss_current),
+    .loss_channel   (loss_event.channel),
+    .decide_new_gen (decide_new_gen),
+    .decide_channel (decide_channel),
+    .reacq_pick     (reacq_pick),
+    .reacq_channel  (reacq_channel)
+);
+
+bind kg_mgr_cmd kg_mgr_cmd_chk #(
     .MAX_IN_FLIGHT(MAX_IN_FLIGHT)
-) u_mgr_chk (
+) u_cmd_chk (
     .clk              (clk),
     .rst_n            (rst_n),
-    .host_valid       (host_cmds.valid),
-    .host_ready       (host_cmds.ready),
     .lane_valid       (lane_cmd.valid),
     .lane_ready       (lane_cmd.ready),
     .lane_gen         (lane_cmd.gen),
@@ -15,7 +37,6 @@ bind kg_chan_mgr kg_mgr_chk #(
     .loop_valid       (loop_cmds.valid),
     .loop_ready       (loop_cmds.ready),
     .loop_data        (loop_cmds.data),
-    .loss_ready       (loss_events.ready),
     .pipe_count       (pipe_count),
     .s1_valid         (s2_valid),
     .side_push_ready  (side_push_ready),
@@ -25,23 +46,7 @@ bind kg_chan_mgr kg_mgr_chk #(
     .lane_push_ready  (lane_push_ready),
     .loop_push        (loop_push),
     .loop_push_ready  (loop_push_ready),
-    .active           (active),
-    .allocated        (allocated),
-    .reacq_pending    (reacq_pending),
-    .reacq_search     (reacq_search),
-    .release_pending  (release_pending),
-    .sample_n         (slot.sample_n),
-    .job_valid        (acq_jobs.valid),
-    .job_ready        (acq_jobs.ready),
-    .job_data         (acq_jobs.data),
-    .host_job_ready   (host_jobs.ready),
-    .result_ready     (acq_results.ready),
-    .loss_current     (loss_current),
-    .loss_channel     (loss_event.channel),
-    .decide_new_gen   (decide_new_gen),
-    .decide_channel   (decide_channel),
-    .reacq_pick       (reacq_pick),
-    .reacq_channel    (reacq_channel)
+    .sample_n         (slot.sample_n)
 );
 
 bind kg_timing kg_mgr_timing_chk u_timing_chk (

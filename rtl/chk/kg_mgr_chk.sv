@@ -3,49 +3,28 @@
 module kg_mgr_chk
   import kg_pkg::*;
   import kg_build_pkg::*;
-#(
-    parameter int MAX_IN_FLIGHT = 4,
-    localparam int LEVEL_W = $clog2(MAX_IN_FLIGHT + 1)
-) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         host_valid,
-    input logic                         host_ready,
-    input logic                         lane_valid,
-    input logic                         lane_ready,
-    input gen_t                         lane_gen,
-    input sample_n_t                    lane_apply_sample,
-    input lane_cmd_t                    lane_payload,
-    input logic                         loop_valid,
-    input logic                         loop_ready,
-    input loop_cmd_t                    loop_data,
-    input logic                         loss_ready,
-    input logic      [     LEVEL_W-1:0] pipe_count,
-    input logic                         s1_valid,
-    input logic                         side_push_ready,
-    input logic                         side_pop_valid,
-    input logic                         handoff_out_valid,
-    input logic                         lane_push,
-    input logic                         lane_push_ready,
-    input logic                         loop_push,
-    input logic                         loop_push_ready,
-    input logic      [NUM_CHANNELS-1:0] active,
-    input logic      [NUM_CHANNELS-1:0] allocated,
-    input logic      [NUM_CHANNELS-1:0] reacq_pending,
-    input logic      [NUM_CHANNELS-1:0] reacq_search,
-    input logic      [NUM_CHANNELS-1:0] release_pending,
-    input sample_n_t                    sample_n,
-    input logic                         job_valid,
-    input logic                         job_ready,
-    input acq_job_t                     job_data,
-    input logic                         host_job_ready,
-    input logic                         result_ready,
-    input logic                         loss_current,
-    input channel_t                     loss_channel,
-    input logic                         decide_new_gen,
-    input channel_t                     decide_channel,
-    input logic                         reacq_pick,
-    input channel_t                     reacq_channel
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        host_valid,
+    input logic                        host_ready,
+    input logic                        loss_ready,
+    input logic     [NUM_CHANNELS-1:0] active,
+    input logic     [NUM_CHANNELS-1:0] allocated,
+    input logic     [NUM_CHANNELS-1:0] reacq_pending,
+    input logic     [NUM_CHANNELS-1:0] reacq_search,
+    input logic     [NUM_CHANNELS-1:0] release_pending,
+    input logic                        job_valid,
+    input logic                        job_ready,
+    input acq_job_t                    job_data,
+    input logic                        host_job_ready,
+    input logic                        result_ready,
+    input logic                        loss_current,
+    input channel_t                    loss_channel,
+    input logic                        decide_new_gen,
+    input channel_t                    decide_channel,
+    input logic                        reacq_pick,
+    input channel_t                    reacq_channel
 );
 
   localparam int WAIT_W = $clog2(NUM_CHANNELS + 1);
@@ -53,25 +32,7 @@ module kg_mgr_chk
   logic [NUM_CHANNELS-1:0] lost;
   logic [      WAIT_W-1:0] wait_picks[NUM_CHANNELS];
 
-  // Least lead of a START over the sample in which the lane takes it
-  localparam int LOAD_WAIT = 144;
-  localparam int MIN_START_LEAD = (LOAD_WAIT + 2 * CYCLES_PER_SAMPLE - 1) / CYCLES_PER_SAMPLE;
-
-  // Hold outputs until taken
-  a_lane_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && lane_valid && !lane_ready |=> lane_valid && $stable(
-      lane_gen
-  ) && $stable(
-      lane_apply_sample
-  ) && $stable(
-      lane_payload
-  ));
-
-  a_loop_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && loop_valid && !loop_ready |=> loop_valid && $stable(
-      loop_data
-  ));
-
+  // Hold jobs until taken
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && job_valid && !job_ready |=> job_valid && $stable(
       job_data
@@ -81,34 +42,9 @@ module kg_mgr_chk
   a_host_reset :
   assert property (@(posedge clk) !rst_n |=> !host_ready && !loss_ready && !host_job_ready && !result_ready && !job_valid);
 
-  // No start is ever late, and no other command is taken after its apply sample
-  a_start_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lane_valid && lane_ready && lane_payload.op == CMD_START |->
-      lane_apply_sample >= sample_n + SAMPLE_N_W'(MIN_START_LEAD));
-
-  a_cmd_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_valid && lane_ready |-> lane_apply_sample > sample_n);
-
   // Host jobs are always taken out of reset
   a_job_taken :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> host_job_ready);
-
-  // Credits keep every queue from filling
-  a_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(pipe_count) <= MAX_IN_FLIGHT);
-
-  a_side_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> side_push_ready);
-
-  a_side_order :
-  assert property (@(posedge clk) disable iff (!rst_n) handoff_out_valid |-> side_pop_valid);
-
-  a_lane_room :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_push |-> lane_push_ready);
-
-  a_loop_room :
-  assert property (@(posedge clk) disable iff (!rst_n) loop_push |-> loop_push_ready);
 
   // Channel state invariants
   a_active_allocated :
@@ -160,17 +96,9 @@ module kg_mgr_chk
     assert property (@(posedge clk) disable iff (!rst_n) int'(wait_picks[channel]) < NUM_CHANNELS);
   end
 
-  // Every start carries sub-dumps
-  a_start_sub_dump :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lane_valid && lane_payload.op == CMD_START |-> lane_payload.sub_dump);
-
   // Loss events are always taken
   a_loss_taken :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> loss_ready);
-
-  c_credit_full :
-  cover property (@(posedge clk) disable iff (!rst_n) int'(pipe_count) == MAX_IN_FLIGHT);
 
   c_reacq_job :
   cover property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready && job_data.reacq);

@@ -363,6 +363,17 @@ package kg_pkg;
     MGR_EVENT_NO_CHANNEL = 3'd4
   } mgr_event_e;
 
+  // Channel manager decisions
+  typedef enum logic [2:0] {
+    ACTION_NONE,
+    ACTION_START,
+    ACTION_STOP,
+    ACTION_MOVE,
+    ACTION_SETTINGS,
+    ACTION_RATES,
+    ACTION_PREDICT
+  } mgr_action_e;
+
   typedef struct packed {
     mgr_event_e  kind;
     channel_t    channel;

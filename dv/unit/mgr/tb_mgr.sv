@@ -227,7 +227,7 @@ module tb_mgr;
     int waited;
     waited = 0;
     repeat (8) @(posedge clk);
-    while ((status.cmd_busy || dut.s0_valid || dut.s1_valid || dut.s2_valid || dut.predict_busy ||
+    while ((status.cmd_busy || dut.u_cmd.s0_valid || dut.u_cmd.s1_valid || dut.u_cmd.s2_valid || dut.predict_busy ||
             (status.reacq_pending != '0 && engine_ready)) && waited < limit) begin
       @(posedge clk);
       waited++;
@@ -654,7 +654,7 @@ module tb_mgr;
         );
     end
     check(late_starts == 0, $sformatf("%0d late starts", late_starts));
-    check(dut.lane_free[0] - lane_seen[first_seen].taken < 8 * 64, "the burst fits its bound");
+    check(dut.u_cmd.lane_free[0] - lane_seen[first_seen].taken < 8 * 64, "the burst fits its bound");
   endtask
 
   // Engine model: answer every job after a short search, passing when asked

@@ -2,7 +2,7 @@ BENCHES += mgr
 mgr_FILES := dv/unit/mgr/mgr.f
 mgr_TOP := tb_mgr
 mgr_BUILDS := survey lite
-mgr_RANDOM_INIT := kg_chan_mgr
+mgr_RANDOM_INIT := kg_chan_mgr kg_mgr_cmd
 
 TESTS += mgr_job_refuse
 mgr_job_refuse_BENCH := mgr
