@@ -153,6 +153,9 @@ and the outcome. Where the order is free, the table says so.
      - The new commit is refused with an error bit and ``IRQ_CMD_ERROR``.
    * - Bank read and bank write in one cycle
      - The read is served first.
+   * - Bank read accepted after a bank write's handshake and before its ``BVALID``
+     - The order is free. The read returns the word from before the write or the written word. A
+       bank read accepted after the write's ``BVALID`` returns the written word.
    * - Channel command and loop update due on the same sample for one channel
      - The command applies first, and the loop update applies to the state the command left. Each is
        checked against the channel generation when it applies.

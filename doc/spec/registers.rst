@@ -30,7 +30,9 @@ progress together. Counting clock edges from the edge at which a handshake compl
 * a shadow-bank read returns RVALID at edge k + 2 at the earliest.
 
 Bank accesses wait while a commit reads the bank RAM, and a bank read that arrives together with a
-bank write is served first. AWREADY, WREADY and ARREADY are low while the core reset is asserted
+bank write is served first. A bank read accepted while a bank write is between its handshake and
+its ``BVALID`` may return the old or the new word, and one accepted after ``BVALID`` returns the new
+word. AWREADY, WREADY and ARREADY are low while the core reset is asserted
 and in the first cycle after it is released, and they rise at the second clock edge with the reset
 high. A transfer that is valid in the first cycle after reset is therefore accepted one cycle later
 and completes normally. The core reset is also the reset of the AXI-Lite interconnect, so no
