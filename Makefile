@@ -184,6 +184,15 @@ synth:
 	  { tail -n 30 $(OUT)/synth/synth.log; exit 1; }
 	@$(PYTHON) $(SYNTH_REPORT) $(OUT)/synth/synth.log
 
+# Synthesis of one unit through its wrapper in syn/, which registers every port (make synth-unit-kg_chan_mgr)
+synth-unit-%:
+	@mkdir -p $(OUT)/synth-$*
+	@echo "synth: $*_unit with syn/$*_unit.sdc, log in $(OUT)/synth-$*/synth.log"
+	@SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(SYNTH_RUN) $*_unit syn/$*_unit.f \
+	  syn/$*_unit.sdc $(OUT)/synth-$* $(SYNTH_THREADS) > $(OUT)/synth-$*/synth.log 2>&1 || \
+	  { tail -n 30 $(OUT)/synth-$*/synth.log; exit 1; }
+	@$(PYTHON) $(SYNTH_REPORT) --paths 20 $(OUT)/synth-$*/synth.log
+
 # Layout of the reduced survey build, outside CI
 PNR_CORES ?= 2
 
