@@ -27,6 +27,7 @@ module kg_mgr_cmd
   localparam int DELTA_W = 24;
   // A MOVE holds the lane's command register until it applies, so its lead is kept short
   localparam int MOVE_AHEAD_W = 8;
+  localparam int MOVE_HIGH_W = SAMPLE_N_W - MOVE_AHEAD_W;
   localparam int MAX_IN_FLIGHT = 4;
   localparam int LEVEL_W = $clog2(MAX_IN_FLIGHT + 1);
   localparam int INDEX_W = $clog2(NUM_CHANNELS);
@@ -111,6 +112,7 @@ module kg_mgr_cmd
   logic s0_no_channel;
   gen_t s0_expect_gen;
   sample_n_t s0_now;
+  logic [MOVE_HIGH_W-1:0] s0_now_high_next;
   sample_n_t s0_earliest;
 
   always_ff @(posedge clk) begin
@@ -147,6 +149,7 @@ module kg_mgr_cmd
       s0_source <= SOURCE_HOST;
     end
     s0_now <= slot.sample_n;
+    s0_now_high_next <= slot.sample_n[SAMPLE_N_W-1:MOVE_AHEAD_W] + 1'b1;
     s0_earliest <= slot.sample_n + SAMPLE_N_W'(PIPE_SAMPLES);
   end
 
@@ -158,7 +161,7 @@ module kg_mgr_cmd
   logic s1_reacq;
   logic s1_no_channel;
   gen_t s1_expect_gen;
-  sample_n_t s1_move_ahead;
+  logic s1_move_in_window;
   logic s1_move_after_port;
   sample_n_t s1_port;
   sample_n_t s1_start_accept;
@@ -185,6 +188,23 @@ module kg_mgr_cmd
   assign s0_port = s0_port_late ? sched_free : s0_earliest;
   assign s0_start_accept = s0_lane_late ? s0_lane_free : s0_port;
 
+  // Check the move window with no 48-bit subtraction, as its carry chain came close to the clock.
+  // The borrow of the low byte picks the high part that move_sample must equal, n's own or the
+  // one above it, which stage 0 forms.
+  logic [MOVE_AHEAD_W:0] s0_move_low;
+  logic [MOVE_HIGH_W-1:0] s0_move_high;
+  logic [MOVE_HIGH_W-1:0] s0_move_high_want;
+  logic s0_move_in_window;
+  logic s0_move_after_port;
+
+  assign s0_move_low = {1'b0, s0_cmd.move_sample[MOVE_AHEAD_W-1:0]} - {1'b0, s0_now[MOVE_AHEAD_W-1:0]};
+  assign s0_move_high = s0_cmd.move_sample[SAMPLE_N_W-1:MOVE_AHEAD_W];
+  assign s0_move_high_want = s0_move_low[MOVE_AHEAD_W] ? s0_now_high_next : s0_now[SAMPLE_N_W-1:MOVE_AHEAD_W];
+  assign s0_move_in_window = (s0_move_high == s0_move_high_want) &&
+      (s0_move_low[MOVE_AHEAD_W-1:0] >= MOVE_AHEAD_W'(MOVE_MIN_AHEAD));
+  // Compare the move with both parts of the port, which is the larger of them
+  assign s0_move_after_port = (s0_cmd.move_sample > sched_free) && (s0_cmd.move_sample > s0_earliest);
+
   always_comb begin
     case (s0_cmd.op)
       HOST_CMD_START: s0_lead = SAMPLE_N_W'(FETCH_SAMPLES);
@@ -206,11 +226,8 @@ module kg_mgr_cmd
     s1_no_channel <= s0_no_channel;
     s1_expect_gen <= s0_expect_gen;
     s1_port <= s0_port;
-
-    // Measure how far a move lies ahead a stage early, because the check after the subtraction
-    // misses the clock
-    s1_move_ahead <= s0_cmd.move_sample - s0_now;
-    s1_move_after_port <= s0_port_late ? (s0_cmd.move_sample > sched_free) : (s0_cmd.move_sample > s0_earliest);
+    s1_move_in_window <= s0_move_in_window;
+    s1_move_after_port <= s0_move_after_port;
     s1_start_accept <= s0_start_accept;
     s1_lane <= s0_lane;
     s1_lead <= s0_lead;
@@ -285,8 +302,7 @@ module kg_mgr_cmd
     s2_delta <= {delta_high[0] ^ delta_low[DELTA_W], delta_low[DELTA_W-1:0]};
     s2_delta_ok <= high_zero || (high_ones && (delta_low[DELTA_W-1:0] != '0));
     s2_ref_ok <= (s1_cmd.ref_chip < CHIP_IDX_W'(PRIMARY_LEN)) && (s1_cmd.ref_sec_idx < SEC_IDX_W'(SECONDARY_LEN));
-    s2_move_ok <= (s1_move_ahead[SAMPLE_N_W-1:MOVE_AHEAD_W] == '0) &&
-        (s1_move_ahead >= SAMPLE_N_W'(MOVE_MIN_AHEAD)) && s1_move_after_port;
+    s2_move_ok <= s1_move_in_window && s1_move_after_port;
   end
 
   // Decide against the channel state
