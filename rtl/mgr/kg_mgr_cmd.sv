@@ -240,7 +240,8 @@ module kg_mgr_cmd
     endcase
   end
 
-  // Every lane command is booked, accepted or not, so the bound only grows
+  // Every lane command is booked, accepted or not, so the bound only grows. A MOVE outside its
+  // window is left unbooked, so that a far move_sample cannot hold the port.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sched_free <= '0;
@@ -253,7 +254,8 @@ module kg_mgr_cmd
         end
         HOST_CMD_STOP, HOST_CMD_RELEASE: sched_free <= s1_port + SAMPLE_N_W'(STOP_LEAD + 1);
         HOST_CMD_MOVE: begin
-          if (s1_cmd.move_sample >= s1_port) sched_free <= s1_cmd.move_sample + 1'b1;
+          if (s1_move_in_window && s1_cmd.move_sample >= s1_port)
+            sched_free <= s1_cmd.move_sample + 1'b1;
         end
         default: ;
       endcase
