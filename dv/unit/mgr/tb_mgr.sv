@@ -932,6 +932,91 @@ module tb_mgr;
     check(late_starts == 0, $sformatf("%0d late commands", late_starts));
   endtask
 
+  // Send a MOVE once n, the sample taken with it, has the given low byte, and give back n
+  task automatic send_move(int channel, int low_byte, sample_n_t ahead, output sample_n_t taken,
+                           output sample_n_t move_sample);
+    host_cmd_t cmd;
+    cmd = blank_cmd(HOST_CMD_MOVE, channel);
+    @(negedge clk);
+    while (!host_cmds.ready || int'(sample_now[7:0]) != low_byte) @(negedge clk);
+    taken = sample_now;
+    move_sample = sample_now + ahead;
+    cmd.move_sample = move_sample;
+    host_cmds.valid = 1'b1;
+    host_cmds.data = cmd;
+    @(posedge clk);
+    host_cmds.valid <= 1'b0;
+  endtask
+
+  // Test: MOVE window edges at low bytes with and without a borrow, and a MOVE before the port
+  task automatic test_move_window();
+    localparam int LOW_BYTES[4] = '{8'h00, 8'h3f, 8'hc1, 8'hff};
+    localparam int MOVE_MAX_AHEAD = 256;
+    localparam longint AHEADS[7] = '{63, 64, 65, 128, 255, 256, -1};
+    gen_t generation;
+    sample_n_t taken;
+    sample_n_t move_sample;
+    sample_n_t first_sample;
+    int first_seen;
+    int first_errors;
+    bit expect_ok;
+    bit moved;
+    int accepted = 0;
+    $display("%s: MOVE window edges on %0d antennas", name, NUM_ANTENNAS);
+    host_start(5, 1'b0, generation);
+    check(status.active[5], "channel 5 active");
+
+    // Walk each lead at each low byte of n
+    foreach (LOW_BYTES[b]) begin
+      foreach (AHEADS[a]) begin
+        first_seen   = lane_seen.size();
+        first_errors = error_events;
+        send_move(5, LOW_BYTES[b], sample_n_t'(AHEADS[a]), taken, move_sample);
+        wait_idle();
+        expect_ok = (NUM_ANTENNAS > 1) && (AHEADS[a] >= 64) && (AHEADS[a] < 256);
+        moved = lane_seen.size() == first_seen + 1 && lane_seen[$].payload.op == CMD_MOVE &&
+            lane_seen[$].apply == move_sample && lane_seen[$].gen == generation && error_events == first_errors;
+        if (expect_ok) begin
+          check(moved, $sformatf("MOVE %0d ahead of n = %h is accepted at its sample", AHEADS[a], taken));
+          accepted++;
+          // Let the move apply, so the port is free for the next one
+          while (sample_now <= move_sample) @(posedge clk);
+        end else begin
+          check(lane_seen.size() == first_seen && error_events == first_errors + 1, $sformatf(
+                "MOVE %0d ahead of n = %h is refused", AHEADS[a], taken));
+        end
+      end
+    end
+    $display("%s: %0d moves accepted", name, accepted);
+
+    // A second MOVE at the same lead waits behind the first one's booking and is refused
+    if (NUM_ANTENNAS > 1) begin
+      first_seen   = lane_seen.size();
+      first_errors = error_events;
+      send_move(5, 8'h80, 255, taken, first_sample);
+      send_move(5, int'(sample_now[7:0]), 255, taken, move_sample);
+      wait_idle();
+      check(move_sample <= first_sample + 1, "second MOVE is not after the first one's booking");
+      check(
+          lane_seen.size() == first_seen + 1 && lane_seen[$].apply == first_sample && error_events == first_errors + 1,
+          "MOVE before the booked port is refused");
+      while (sample_now <= first_sample) @(posedge clk);
+    end
+
+    // A refused MOVE far ahead must not hold back the STOP after it
+    first_seen   = lane_seen.size();
+    first_errors = error_events;
+    send_move(5, int'(sample_now[7:0]), (64'd1 << 40) + 100, taken, move_sample);
+    send_cmd(blank_cmd(HOST_CMD_STOP, 5));
+    wait_idle();
+    check(error_events == first_errors + 1, "MOVE 2^40 + 100 ahead is refused");
+    check(
+        lane_seen.size() == first_seen + 1 && lane_seen[$].payload.op == CMD_STOP &&
+            lane_seen[$].apply - taken < sample_n_t'(MOVE_MAX_AHEAD),
+        $sformatf("STOP after it applies %0d samples after n", longint'(lane_seen[$].apply - taken)));
+    check(late_starts == 0, $sformatf("%0d late commands", late_starts));
+  endtask
+
   // Test: reset in mid-traffic, then a command and a push in the first cycle after it
   task automatic test_reset();
     gen_t generation;
@@ -1017,6 +1102,7 @@ module tb_mgr;
       "mgr_reacq_stop": test_reacq_stop();
       "mgr_reacq_capture": test_reacq_capture();
       "mgr_commands": test_commands();
+      "mgr_move_window": test_move_window();
       "mgr_reset": test_reset();
       default: check(1'b0, $sformatf("unknown test '%s'", name));
     endcase

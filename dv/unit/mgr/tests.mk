@@ -12,6 +12,10 @@ TESTS += mgr_commands
 mgr_commands_BENCH := mgr
 mgr_commands_SEEDS := amber
 
+TESTS += mgr_move_window
+mgr_move_window_BENCH := mgr
+mgr_move_window_SEEDS := amber
+
 TESTS += mgr_handoff
 mgr_handoff_BENCH := mgr
 mgr_handoff_SEEDS := amber birch
