@@ -200,6 +200,9 @@ Tests
      - A push to a full queue refused and counted, queue order, the hint following the head
    * - ``mgr_commands``
      - Rate write, settings, a move at its sample, a refused START, RELEASE
+   * - ``mgr_move_window``
+     - MOVE leads at the edges of the 64 to 255 sample window, with and without a borrow from the low
+       byte of n, a MOVE before the booked port, and a STOP right after a refused far MOVE
    * - ``mgr_handoff``
      - Host starts bit for bit against the exact integer model, wrap corners, offset limits
    * - ``mgr_result_handoff``

@@ -141,7 +141,8 @@ MINLEAD    least lead that the lane needs             19      9
 =========  =========================================  ======  ====
 
 A command is booked when it enters the pipeline, before its checks, so a refused command can only
-delay later ones. Since every START is taken by sample a and applies FETCH samples later, and
+delay later ones. A MOVE is booked only when move_sample lies in its window (64 <= move_sample - n <
+256), so a refused MOVE with a far sample cannot hold back the commands after it. Since every START is taken by sample a and applies FETCH samples later, and
 FETCH is above the lane's least lead, no START is ever late. The bound checker asserts this at the
 lane port (``a_start_on_time``: a START taken in sample n has ``apply_sample`` >= n + MINLEAD, and
 any other command has ``apply_sample`` > n). Booking only delays a START and never changes its
@@ -334,7 +335,8 @@ subtracted, and the borrow picks which of the two high parts ``move_sample`` mus
 lies in its window when the high parts are equal and the low difference is at least 64. The port
 time is the larger of ``port_free`` and e, so ``move_sample`` is compared with each of them in
 parallel. This gives the same result as the 48-bit subtraction for every input, the counter's wrap
-included, and the MOVE is decided in the same cycle as before.
+included, and the MOVE is decided in the same cycle as before. Stage 1 uses the window flag also to
+leave a MOVE outside its window unbooked (see Start scheduling).
 
 You can synthesize the manager alone with ``make synth-unit-kg_chan_mgr``. It reads the wrapper
 ``syn/kg_chan_mgr_unit.sv``, which registers every port, so every path it times starts and ends at a
@@ -376,6 +378,10 @@ test                    what it checks
 ``mgr_job_refuse``      a push to a full queue is refused and counted, the queue keeps order,
                         the hint follows the head
 ``mgr_commands``        rate write, settings, move at its sample, refused START, RELEASE
+``mgr_move_window``     MOVE leads of 63, 64, 65, 128, 255, 256 and -1 samples at four low bytes
+                        of n (with and without a borrow), a MOVE before the port booked by
+                        another, and a STOP right after a refused MOVE 2^40 + 100 samples ahead.
+                        Every MOVE is refused in lite.
 ``mgr_handoff``         host starts bit for bit against the integer model, wrap corners,
                         offset limits
 ``mgr_result_handoff``  results with every n0 fraction corner, Doppler and code-phase edges,
