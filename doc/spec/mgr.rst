@@ -329,11 +329,11 @@ decision of the last stage, every finished prediction and a busy flag.
 Timing
 ------
 
-The move check uses no carry chain longer than a byte. Stage 0 registers n and also the part of n
-above its low byte plus one. In the next cycle the low bytes of ``move_sample`` and n are
-subtracted, and the borrow picks which of the two high parts ``move_sample`` must equal. The move
-lies in its window when the high parts are equal and the low difference is at least 64. The port
-time is the larger of ``port_free`` and e, so ``move_sample`` is compared with each of them in
+The move window is checked with no subtraction wider than a byte. Stage 0 registers n and also
+the part of n above its low byte plus one. In the next cycle the low bytes of ``move_sample`` and n
+are subtracted, and the borrow picks which of the two high parts ``move_sample`` must equal. The
+move lies in its window when the high parts are equal and the low difference is at least 64. The
+port time is the larger of ``port_free`` and e, so ``move_sample`` is compared with each of them in
 parallel. This gives the same result as the 48-bit subtraction for every input, the counter's wrap
 included, and the MOVE is decided in the same cycle as before. Stage 1 uses the window flag also to
 leave a MOVE outside its window unbooked (see Start scheduling).
@@ -341,28 +341,29 @@ leave a MOVE outside its window unbooked (see Start scheduling).
 You can synthesize the manager alone with ``make synth-unit-kg_chan_mgr``. It reads the wrapper
 ``syn/kg_chan_mgr_unit.sv``, which registers every port, so every path it times starts and ends at a
 register. The survey build was synthesized this way at the slow corner against the 3,055 ps clock
-before and after the change to the move check.
+before the change to the move check and after it, with the booking rule of Start scheduling.
 
 =================================================  ==============  =============
 endpoint                                           before (ps)     after (ps)
 =================================================  ==============  =============
-``s1_move_ahead`` (48-bit difference, removed)     +217.4          
-``s1_move_in_window``                                              +2,073.8
-``s1_move_after_port``                             +1,087.4        +1,407.6
-``s2_move_ok``                                     +2,774.7        +2,928.7
-``s0_now_high_next`` (n above its low byte, + 1)                   +1,529.7
-``u_handoff.advance_pp_ll`` (16x16 multiply)       +372.0          +370.8
-``u_handoff.chip_17``                              +462.7          +455.6
-``s1_ref_early``                                   +451.3          +492.2
-worst of the manager                               +217.4          +370.8
+``s1_move_ahead`` (48-bit difference, removed)     +217.4
+``s1_move_in_window``                                              +1,939.7
+``s1_move_after_port``                             +1,087.4        +1,319.8
+``s2_move_ok``                                     +2,774.7        +2,920.1
+``s0_now_high_next`` (n above its low byte, + 1)                   +1,441.5
+``sched_free``                                     +824.1          +879.6
+``u_handoff.advance_pp_ll`` (16x16 multiply)       +372.0          +369.6
+``u_handoff.chip_17``                              +462.7          +401.2
+``s1_ref_early``                                   +451.3          +526.5
+worst of the manager                               +217.4          +369.6
 =================================================  ==============  =============
 
-The run before the change met the clock with the move check as the closest path, as the last
-synthesis of the full survey build did (+30.3 ps there). After it, the closest paths of the manager
-are the handoff's first multiply and the reference offset of stage 1, and no move check path is
-within 1,400 ps of the clock. The full build has not been synthesized again since, and unit
-results are not a figure for it. In the run before the change, the move check had 187 ps more
-slack alone than in the full build.
+Before the change the move check was the closest path, as it was in the last synthesis of the full
+survey build (+30.3 ps there, 187 ps less than alone). After it, the closest paths of the manager
+are the handoff's first multiply, the chip reduction of the handoff and the reference offset of
+stage 1, and no move check path is within 1,300 ps of the clock. Paths whose logic did not change
+moved by up to 75 ps between the two runs (``s1_ref_early``). The full build has not been
+synthesized again since, and a unit result is not a figure for it.
 
 Verification
 ------------
