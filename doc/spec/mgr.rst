@@ -141,7 +141,8 @@ MINLEAD    least lead that the lane needs             19      9
 =========  =========================================  ======  ====
 
 A command is booked when it enters the pipeline, before its checks, so a refused command can only
-delay later ones. Since every START is taken by sample a and applies FETCH samples later, and
+delay later ones. A MOVE is booked only when move_sample lies in its window (64 <= move_sample - n <
+256), so a refused MOVE with a far sample cannot hold back the commands after it. Since every START is taken by sample a and applies FETCH samples later, and
 FETCH is above the lane's least lead, no START is ever late. The bound checker asserts this at the
 lane port (``a_start_on_time``: a START taken in sample n has ``apply_sample`` >= n + MINLEAD, and
 any other command has ``apply_sample`` > n). Booking only delays a START and never changes its
@@ -325,6 +326,45 @@ the result handling, the job and event queues and the status, and it connects th
 requests and the channel state, and on the pipeline's side (modport ``pipe``) the admissions, the
 decision of the last stage, every finished prediction and a busy flag.
 
+Timing
+------
+
+The move window is checked with no subtraction wider than a byte. Stage 0 registers n and also
+the part of n above its low byte plus one. In the next cycle the low bytes of ``move_sample`` and n
+are subtracted, and the borrow picks which of the two high parts ``move_sample`` must equal. The
+move lies in its window when the high parts are equal and the low difference is at least 64. The
+port time is the larger of ``port_free`` and e, so ``move_sample`` is compared with each of them in
+parallel. This gives the same result as the 48-bit subtraction for every input, the counter's wrap
+included, and the MOVE is decided in the same cycle as before. Stage 1 uses the window flag also to
+leave a MOVE outside its window unbooked (see Start scheduling).
+
+You can synthesize the manager alone with ``make synth-unit-kg_chan_mgr``. It reads the wrapper
+``syn/kg_chan_mgr_unit.sv``, which registers every port, so every path it times starts and ends at a
+register. The survey build was synthesized this way at the slow corner against the 3,055 ps clock
+before the change to the move check and after it, with the booking rule of Start scheduling.
+
+=================================================  ==============  =============
+endpoint                                           before (ps)     after (ps)
+=================================================  ==============  =============
+``s1_move_ahead`` (48-bit difference, removed)     +217.4
+``s1_move_in_window``                                              +1,939.7
+``s1_move_after_port``                             +1,087.4        +1,319.8
+``s2_move_ok``                                     +2,774.7        +2,920.1
+``s0_now_high_next`` (n above its low byte, + 1)                   +1,441.5
+``sched_free``                                     +824.1          +879.6
+``u_handoff.advance_pp_ll`` (16x16 multiply)       +372.0          +369.6
+``u_handoff.chip_17``                              +462.7          +401.2
+``s1_ref_early``                                   +451.3          +526.5
+worst of the manager                               +217.4          +369.6
+=================================================  ==============  =============
+
+Before the change the move check was the closest path, as it was in the last synthesis of the full
+survey build (+30.3 ps there, 187 ps less than alone). After it, the closest paths of the manager
+are the handoff's first multiply, the chip reduction of the handoff and the reference offset of
+stage 1, and no move check path is within 1,300 ps of the clock. Paths whose logic did not change
+moved by up to 75 ps between the two runs (``s1_ref_early``). The full build has not been
+synthesized again since, and a unit result is not a figure for it.
+
 Verification
 ------------
 
@@ -339,6 +379,10 @@ test                    what it checks
 ``mgr_job_refuse``      a push to a full queue is refused and counted, the queue keeps order,
                         the hint follows the head
 ``mgr_commands``        rate write, settings, move at its sample, refused START, RELEASE
+``mgr_move_window``     MOVE leads of 63, 64, 65, 128, 255, 256 and -1 samples at four low bytes
+                        of n (with and without a borrow), a MOVE before the port booked by
+                        another, and a STOP right after a refused MOVE 2^40 + 100 samples ahead.
+                        Every MOVE is refused in lite.
 ``mgr_handoff``         host starts bit for bit against the integer model, wrap corners,
                         offset limits
 ``mgr_result_handoff``  results with every n0 fraction corner, Doppler and code-phase edges,
@@ -361,9 +405,7 @@ test                    what it checks
                         every START in order, LOAD samples apart
 ======================  ======================================================================
 
-The manager alone was synthesized for the survey build at the slow corner, and it met the
-3,055 ps clock with 86 ps of slack. That run came before the half-cell handoff and the capture
-start of a waiting job, and neither change has been synthesized since. The structural check finds
+The manager's timing is given under Timing. The structural check finds
 no latch, loop, undriven or multiply driven net and no read past the end of an array in the manager
 or the register file, in either build. The unit tests do not cover a real acquisition engine. The
 engine model of ``mgr_reacq_all`` takes each job at once and searches a window that starts when it
