@@ -41,7 +41,9 @@ module kg_dma
 
   localparam int MAX_OUTSTANDING = 8;
   localparam int MEAS_FIFO_DEPTH = 64;
-  localparam int TRACK_FIFO_DEPTH = 8;
+  // Hold a record of every channel, because all of them can dump in one burst. Round up to a power
+  // of two, because the FIFO pointers wrap freely.
+  localparam int TRACK_FIFO_DEPTH = 2 ** $clog2(NUM_CHANNELS);
   localparam int RAW_FIFO_DEPTH = 8;
   localparam int FIFO_DEPTH[NUM_RINGS] = '{MEAS_FIFO_DEPTH, TRACK_FIFO_DEPTH, RAW_FIFO_DEPTH};
 
