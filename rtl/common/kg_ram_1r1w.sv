@@ -44,6 +44,12 @@ module kg_ram_1r1w #(
     logic [ROW_W-1:0] read_sel;
     logic [ROW_W-1:0] write_sel;
     logic [ROW_W-1:0] read_row;
+    logic [MACRO_ADDR_W-1:0] macro_raddr;
+    logic [MACRO_ADDR_W-1:0] macro_waddr;
+
+    // Widen short addresses, because an array under 64 entries still takes a 64-entry macro
+    assign macro_raddr  = MACRO_ADDR_W'(raddr);
+    assign macro_waddr  = MACRO_ADDR_W'(waddr);
 
     // Split addresses
     assign wdata_padded = PADDED_W'(wdata);
@@ -74,11 +80,11 @@ module kg_ram_1r1w #(
           fakeregfile_128x64 u_macro (
               .rclk     (clk),
               .ren_in   (row_re),
-              .raddr_in (raddr[MACRO_ADDR_W-1:0]),
+              .raddr_in (macro_raddr),
               .rdata_out(tile_rdata),
               .wclk     (clk),
               .wen_in   (row_we),
-              .waddr_in (waddr[MACRO_ADDR_W-1:0]),
+              .waddr_in (macro_waddr),
               .wdata_in (wdata_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in ({MACRO_WIDTH{1'b1}})
           );
@@ -86,11 +92,11 @@ module kg_ram_1r1w #(
           fakeregfile_64x64 u_macro (
               .rclk     (clk),
               .ren_in   (row_re),
-              .raddr_in (raddr[MACRO_ADDR_W-1:0]),
+              .raddr_in (macro_raddr),
               .rdata_out(tile_rdata),
               .wclk     (clk),
               .wen_in   (row_we),
-              .waddr_in (waddr[MACRO_ADDR_W-1:0]),
+              .waddr_in (macro_waddr),
               .wdata_in (wdata_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in ({MACRO_WIDTH{1'b1}})
           );
