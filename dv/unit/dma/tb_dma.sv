@@ -18,11 +18,12 @@ module tb_dma;
   `include "dma_raw.svh"
   `include "dma_reset.svh"
   `include "dma_ring_full.svh"
+  `include "dma_burst.svh"
 
   // Stop when +test names no test of this testbench
   initial begin
     case (kg_tb_test_pkg::test_name())
-      "dma_rings", "dma_raw", "dma_reset", "dma_ring_full": ;
+      "dma_rings", "dma_raw", "dma_reset", "dma_ring_full", "dma_burst": ;
       default:
       $fatal(1, "tb_dma: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase

@@ -19,3 +19,7 @@ dma_reset_SEEDS := amber birch
 TESTS += dma_ring_full
 dma_ring_full_BENCH := dma
 dma_ring_full_SEEDS := amber birch
+
+TESTS += dma_burst
+dma_burst_BENCH := dma
+dma_burst_SEEDS := amber birch
