@@ -260,6 +260,9 @@ Tests
    * - ``dma_ring_full``
      - The tracking and raw rings filled to their read index, the entries dropped and counted with no
        stall of the producer or of the other rings, the sequence gap the host sees
+   * - ``dma_burst``
+     - Every channel dumping in one burst beside an epoch of every channel, with write-backs, raw
+       capture at full rate and 50 % W ready, no entry dropped and the peak FIFO levels reported
    * - ``top_smoke``
      - Identity registers, code-generator ready, sample time, an access in the first cycle after reset
    * - ``top_track``

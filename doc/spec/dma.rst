@@ -129,11 +129,97 @@ is stopped.
      - 64
      - ``meas_records``
    * - ``RING_TRACK``
-     - 8
+     - ``NUM_CHANNELS`` rounded up to a power of two: 64 (survey), 16 (lite),
+       8 (reduced layout build)
      - ``track_records``
    * - ``RING_RAW``
      - 8
      - raw capture
+
+FIFO depths
+~~~~~~~~~~~
+
+The FIFOs are sized so that no entry is dropped by a FIFO under the worst load
+of the receiver. In that case every channel of the build dumps in one burst, a
+measurement epoch of every channel falls in the same burst, write-backs are
+enabled on all rings, the raw capture runs at its full rate, and W is ready in
+half of the cycles. The arrivals are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Survey
+     - Lite
+   * - Tracking records, one per 16-cycle beat of the loop engine
+     - 48 in 768 cycles
+     - 16 in 256 cycles
+   * - Measurement records of one epoch, one per cycle
+     - 48 in about 52 cycles
+     - 16 in about 20 cycles
+   * - Raw blocks from the sample FIFO
+     - one every 384 cycles
+     - one every 3,840 cycles
+   * - Raw blocks from the decimated samples
+     - one every 7,680 cycles
+     - one every 7,680 cycles
+
+An entry is four beats and a write-back one beat, so at 50 % W ready an entry
+takes 8 cycles of the W channel on average and a write-back 2. Every advance of
+a write index requests at most one write-back, so there is at most one
+write-back per entry. While both record FIFOs hold entries the writer
+alternates them, and raw blocks wait. A tracking record is then written every
+10 beats (its own entry, one measurement entry and their two write-backs), or
+every 20 cycles, against one arrival every 16 cycles. Over the 768 cycles of a
+survey burst that leaves about 10 records in the tracking FIFO, plus about one
+for the raw blocks already in the data slots when the burst starts. Random W
+and AW stalls add a few more, as the measured peaks below show, so the earlier
+depth of 8 lost 2 to 3 records per burst.
+
+Because this peak depends on the W stall pattern, which AXI does not bound, the
+tracking FIFO holds every record of a burst instead. No channel dumps more often
+than once per millisecond, so no more than ``NUM_CHANNELS`` tracking records
+arrive before the first of them can arrive again. A burst is written long
+before that. The whole load of one survey millisecond (48 tracking records, 48
+measurement records, 853 raw blocks and a write-back for each) is 4,745 beats,
+or 9,490 cycles at 50 % W ready, which is under 3 % of the 327,360 cycles of the
+millisecond. The depth is rounded up to a power of two because the FIFO pointers
+wrap freely.
+
+The measurement FIFO holds one epoch of every channel. It gets at least every
+second record write, so one survey epoch is written within about 1,100 cycles at
+50 % W ready, and an epoch period of 1 ms or more never fills it. The raw FIFO
+waits while records are written. A survey burst of 96 records with their
+write-backs takes about 960 cycles at 50 % W ready, in which 3 raw blocks
+arrive, and the 8 entries of the raw FIFO cover 3,072 cycles.
+
+``make test-dma_burst`` runs this load four times per seed with random W ready
+at 50 %, 30 % AW stalls and responses delayed by up to 24 cycles, and checks
+that no ring drops an entry. The peak levels it reports over its two seeds are
+below. With the tracking FIFO set back to 8 entries it fails in the survey
+build with 12 records dropped in four bursts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FIFO
+     - Peak level, survey
+     - Peak level, lite
+   * - Measurement
+     - 45
+     - 14
+   * - Tracking
+     - 14
+     - 6
+   * - Raw
+     - 3
+     - 1
+
+A FIFO over 4,096 bits is placed in register-file macros by the RAM wrapper
+(``kg_ram_1r1w``). The survey tracking FIFO takes eight 64 × 64 macros, like
+the measurement FIFO. The lite tracking FIFO takes eight 64 × 64 macros of
+which it uses 16 rows. The reduced layout build has 8 channels, so its tracking
+FIFO stays at 4,096 bits in flops.
 
 Normal operation
 ~~~~~~~~~~~~~~~~
@@ -200,6 +286,9 @@ The DMA never stalls a producer. An entry is dropped in these cases:
 * it arrives while its ring's FIFO is full;
 * it reaches the head of the FIFO while the ring is full;
 * it reaches the head of the FIFO, or arrives, while the ring is halted.
+
+Under the load described in FIFO depths, no FIFO fills, so entries are dropped
+only by a full or halted ring.
 
 Each dropped entry increments ``drop_count`` (saturating at 65,535) and sets the
 sticky ``dropped`` flag. ``drop_event`` pulses in the cycle in which the new
