@@ -195,9 +195,10 @@ arrive, and the 8 entries of the raw FIFO cover 3,072 cycles.
 
 ``make test-dma_burst`` runs this load four times per seed with random W ready
 at 50 %, 30 % AW stalls and responses delayed by up to 24 cycles, and checks
-that no ring drops an entry. The peak levels it reports over its two seeds are
-below. With the tracking FIFO set back to 8 entries it fails in the survey
-build with 12 records dropped in four bursts.
+that no ring drops an entry. The peak levels it reports over its two seeds and
+both simulators are below. With the tracking FIFO set back to 8 entries it
+fails in the survey build (seed amber, simulator) with 12 records dropped in
+four bursts.
 
 .. list-table::
    :header-rows: 1
