@@ -2,6 +2,9 @@
 
 package kg_build_pkg;
 
+  // Keep every value but the name and the lane and channel counts equal to the lite build's,
+  // since formal/run.sh stops when they differ.
+
   localparam string BUILD_NAME = "small";
   localparam int BUILD_ID = 1;
 

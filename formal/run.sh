@@ -26,6 +26,26 @@ option() {
 }
 
 cd "$(dirname "$0")"
+
+# Check that the small build package differs from the lite one only in the counts it shrinks
+small_overrides="BUILD_NAME NUM_LANES CHANNELS_PER_LANE"
+parameters() {
+  local parsed
+  parsed=$(sed -n 's/^ *localparam *[a-z]* *\([A-Z_]*\) *= *\(.*\);.*$/\1 \2/p' "$1")
+  if [ "$(grep -c localparam "$1")" -ne "$(echo "$parsed" | grep -c .)" ]; then
+    echo "unparsed localparam in $1"
+    return
+  fi
+  echo "$parsed" | awk -v skip=" $small_overrides " 'index(skip, " " $1 " ") == 0' | sort
+}
+echo "formal: checking kg_build_small_pkg.sv against the lite build"
+lite_parameters=$(parameters ../rtl/build/lite/kg_build_pkg.sv)
+small_parameters=$(parameters kg_build_small_pkg.sv)
+if [ -z "$lite_parameters" ] || [ "$lite_parameters" != "$small_parameters" ]; then
+  echo "formal: kg_build_small_pkg.sv differs from the lite build beyond $small_overrides"
+  diff <(echo "$lite_parameters") <(echo "$small_parameters")
+  exit 1
+fi
 for file in *.sby; do
   name=${file%.sby}
   tasks=$(sby --dumptasks "$file")
