@@ -19,5 +19,7 @@ bind kg_sec_sync kg_sync_chk u_sync_chk (
     .count       (count),
     .best_score  (best_score),
     .second_score(second_score),
-    .stream_held (stream_held)
+    .stream_held (stream_held),
+    .queue_valid (queue_valid),
+    .queue_pop   (queue_pop)
 );

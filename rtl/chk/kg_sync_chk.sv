@@ -21,7 +21,9 @@ module kg_sync_chk
     input logic         [    SYNC_COUNT_W-1:0]      count,
     input logic         [    SYNC_COUNT_W-1:0]      best_score,
     input logic         [    SYNC_COUNT_W-1:0]      second_score,
-    input logic         [                 1:0][6:0] stream_held
+    input logic         [                 1:0][6:0] stream_held,
+    input logic                                     queue_valid,
+    input logic                                     queue_pop
 );
 
   // Every request ends within this many cycles of its pop unless results are held back
@@ -32,7 +34,16 @@ module kg_sync_chk
   localparam logic [2:0] FIRST_BUSY_STATE = 3'd1;
   localparam logic [2:0] LAST_BUSY_STATE = 3'd4;
 
+  // Cycles of a search between chips fed, and of the drain, as proved by kg_sec_sync_queue2
+  localparam int FEED_GAP = 6;
+  localparam int DRAIN_BOUND = 7;
+  localparam logic [2:0] IDLE_STATE = 3'd0;
+  localparam logic [2:0] RUN_STATE = 3'd3;
+  localparam logic [2:0] DRAIN_STATE = 3'd4;
+
   logic [BOUND_W-1:0] search_cycles;
+  logic [3:0] feed_wait;
+  logic [3:0] drain_wait;
 
   // No transfer is taken in reset
   a_request_ready_reset :
@@ -83,6 +94,28 @@ module kg_sync_chk
 
   a_search_bound :
   assert property (@(posedge clk) disable iff (!rst_n) search_cycles < BOUND_W'(SEARCH_BOUND));
+
+  // Take the queue head as soon as the unit is idle
+  a_pop_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == IDLE_STATE && queue_valid && sec_ready |-> queue_pop);
+
+  // Feed a chip every few cycles of a search and end the drain in time
+  always_ff @(posedge clk) begin
+    if (!rst_n || state != RUN_STATE || feed) feed_wait <= '0;
+    else if (feed_wait != '1) feed_wait <= feed_wait + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state != DRAIN_STATE) drain_wait <= '0;
+    else if (drain_wait != '1) drain_wait <= drain_wait + 1'b1;
+  end
+
+  a_feed_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) feed_wait < 4'(FEED_GAP));
+
+  a_drain_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_wait < 4'(DRAIN_BOUND));
 
   c_found :
   cover property (@(posedge clk) disable iff (!rst_n) res_valid && res_ready && res_data.found);
