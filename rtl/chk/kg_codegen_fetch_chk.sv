@@ -4,28 +4,37 @@ module kg_codegen_fetch_chk
   import kg_pkg::*;
   import kg_build_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          rd_req,
-    input code_store_e                   rd_store,
-    input logic        [CODE_ADDR_W-1:0] rd_addr,
-    input logic                          rd_gnt,
-    input logic                          rd_rvalid,
-    input logic                          store_ready,
-    input logic                          load_valid,
-    input logic                          load_ready,
-    input slot_t                         load_slot,
-    input logic        [ CHIP_IDX_W-1:0] load_chip,
-    input logic        [  SEC_IDX_W-1:0] load_sec_idx,
-    input logic                          look_valid,
-    input slot_t                         look_slot,
-    input logic        [ CHIP_IDX_W-1:0] look_chip,
-    input logic        [  SEC_IDX_W-1:0] look_sec_idx,
-    input logic                          chip_valid,
-    input logic                          chips_ok
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          rd_req,
+    input code_store_e                                   rd_store,
+    input logic        [                CODE_ADDR_W-1:0] rd_addr,
+    input logic                                          rd_gnt,
+    input logic                                          rd_rvalid,
+    input logic                                          store_ready,
+    input logic                                          load_valid,
+    input logic                                          load_ready,
+    input slot_t                                         load_slot,
+    input logic        [                 CHIP_IDX_W-1:0] load_chip,
+    input logic        [                  SEC_IDX_W-1:0] load_sec_idx,
+    input logic                                          look_valid,
+    input slot_t                                         look_slot,
+    input logic        [                 CHIP_IDX_W-1:0] look_chip,
+    input logic        [                  SEC_IDX_W-1:0] look_sec_idx,
+    input logic                                          chip_valid,
+    input logic                                          chips_ok,
+    input logic        [        6*CHANNELS_PER_LANE-1:0] needy,
+    input logic        [        6*CHANNELS_PER_LANE-1:0] fill_needy,
+    input logic        [        6*CHANNELS_PER_LANE-1:0] fill_starved,
+    input logic                                          pick_fire,
+    input logic                                          pick_fill,
+    input logic                                          starved_found,
+    input logic        [$clog2(6*CHANNELS_PER_LANE)-1:0] pick_index
 );
 
   localparam int NUM_SLOTS = CHANNELS_PER_LANE;
+  localparam int PICK_WIDTH = 6 * NUM_SLOTS;
+  localparam int WAIT_W = $clog2(PICK_WIDTH) + 1;
   localparam int LOAD_WAIT = 144;
   localparam int AGE_W = 9;
   localparam int HISTORY = 7;
@@ -129,5 +138,44 @@ module kg_codegen_fetch_chk
 
   a_quiet_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n) !store_ready |-> !rd_req && !load_ready);
+
+  // Keep the request classes nested
+  a_pick_nested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fill_starved & ~fill_needy) == '0 && (fill_needy & ~needy) == '0);
+
+  // Pass over a requester fewer times than there are requesters in its class
+  // A starved request counts every pick, a filling one the fill picks since the last starved
+  // pick, and a normal one the normal picks, as proved by kg_code_fetch_pick_small.
+  for (genvar requester = 0; requester < PICK_WIDTH; requester++) begin : g_wait
+    logic picked;
+    logic [WAIT_W-1:0] starved_wait;
+    logic [WAIT_W-1:0] fill_wait;
+    logic [WAIT_W-1:0] normal_wait;
+
+    assign picked = pick_fire && int'(pick_index) == requester;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !fill_starved[requester] || picked) starved_wait <= '0;
+      else if (pick_fire) starved_wait <= starved_wait + 1'b1;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !fill_needy[requester] || fill_starved[requester] || picked || (pick_fire && starved_found)) begin
+        fill_wait <= '0;
+      end else if (pick_fire) begin
+        fill_wait <= fill_wait + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !needy[requester] || fill_needy[requester] || picked) normal_wait <= '0;
+      else if (pick_fire && !pick_fill) normal_wait <= normal_wait + 1'b1;
+    end
+
+    a_pick_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(starved_wait) < PICK_WIDTH && int'(fill_wait) < PICK_WIDTH && int'(normal_wait) < PICK_WIDTH);
+  end
 
 endmodule
