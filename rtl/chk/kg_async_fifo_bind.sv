@@ -20,6 +20,7 @@ bind kg_async_fifo kg_async_fifo_chk #(
     .rd_flush           (rd_flush),
     .rd_request         (rd_request),
     .rd_peer_acknowledge(rd_peer_acknowledge),
+    .rd_peer_request    (rd_peer_request),
     .rd_pop             (rd_pop),
     .rd_level           (rd_level),
     .rd_pointer         (rd_pointer),

@@ -21,6 +21,7 @@ module kg_async_fifo_chk #(
     input logic               rd_flush,
     input logic               rd_request,
     input logic               rd_peer_acknowledge,
+    input logic               rd_peer_request,
     input logic               rd_pop,
     input logic [LEVEL_W-1:0] rd_level,
     input logic [LEVEL_W-1:0] rd_pointer,
@@ -91,6 +92,41 @@ module kg_async_fifo_chk #(
   a_copy_order :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
       rd_read |-> rd_data == copy[read_count[LEVEL_W-2:0]]);
+
+  // Number each write by the write side's flush cycles before it
+  // The read side takes every word numbered below the count it sees at a request of either side
+  // as old, so a word written before a flush and read after it fails.
+  int unsigned wr_flushes;
+  int unsigned copy_flushes[DEPTH];
+  int unsigned rd_oldest;
+
+  always_ff @(posedge wr_clk) begin
+    if (!wr_rst_n || wr_busy) wr_flushes <= wr_flushes + 1;
+    if (wr_rst_n && !wr_busy && wr_valid && !wr_full)
+      copy_flushes[write_count[LEVEL_W-2:0]] <= wr_flushes;
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst_n || rd_request || rd_peer_request) rd_oldest <= wr_flushes;
+  end
+
+  a_fresh_read :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      rd_read |-> copy_flushes[read_count[LEVEL_W-2:0]] >= rd_oldest);
+
+  // Start a flush or reset on a side only out of a handshake, as the flush proof assumes
+  // Both flags start set, so the reset at power-up is not taken as a new one.
+  logic wr_held = 1'b1;
+  logic rd_held = 1'b1;
+
+  always_ff @(posedge wr_clk) wr_held <= !wr_rst_n;
+  always_ff @(posedge rd_clk) rd_held <= !rd_rst_n || rd_flush;
+
+  a_wr_reset_idle :
+  assert property (@(posedge wr_clk) !wr_rst_n && !wr_held |-> !wr_busy);
+
+  a_rd_flush_idle :
+  assert property (@(posedge rd_clk) (!rd_rst_n || rd_flush) && !rd_held |-> !rd_busy);
 
   c_flush_done :
   cover property (@(posedge rd_clk) disable iff (!rd_rst_n) $fell(rd_busy));

@@ -1,0 +1,166 @@
+// Asynchronous FIFO flush proof harness
+
+module kg_async_fifo_flush_formal #(
+    parameter int DEPTH = 4,
+    parameter bit FRESH_FLUSH = 1'b1,
+    localparam int ADDR_W = $clog2(DEPTH),
+    localparam int LEVEL_W = ADDR_W + 1,
+    localparam int COUNT_W = LEVEL_W + 1
+) (
+    input logic wr_clk,
+    input logic wr_rst_n,
+    input logic wr_valid,
+    input logic rd_clk,
+    input logic rd_rst_n,
+    input logic rd_flush,
+    input logic rd_pop,
+    input logic watch
+);
+
+  logic               wr_data;
+  logic               rd_data;
+  logic [LEVEL_W-1:0] rd_level;
+  logic               rd_busy;
+  logic               rd_peer_flush;
+  logic               rd_overflow;
+  logic               wr_started = 1'b0;
+  logic               rd_started = 1'b0;
+  logic               wr_held = 1'b1;
+  logic               rd_held = 1'b1;
+  logic               write;
+  logic               read;
+  logic               pick;
+  logic [COUNT_W-1:0] write_count;
+  logic [COUNT_W-1:0] read_count;
+  logic               watch_armed = 1'b0;
+  logic [COUNT_W-1:0] watch_index;
+  logic               watch_flushed = 1'b0;
+  logic               watch_old = 1'b0;
+  logic               watch_read = 1'b0;
+
+  kg_async_fifo #(
+      .WIDTH(1),
+      .DEPTH(DEPTH)
+  ) u_fifo (
+      .wr_clk       (wr_clk),
+      .wr_rst_n     (wr_rst_n),
+      .wr_valid     (wr_valid),
+      .wr_data      (wr_data),
+      .rd_clk       (rd_clk),
+      .rd_rst_n     (rd_rst_n),
+      .rd_flush     (rd_flush),
+      .rd_pop       (rd_pop),
+      .rd_data      (rd_data),
+      .rd_level     (rd_level),
+      .rd_busy      (rd_busy),
+      .rd_peer_flush(rd_peer_flush),
+      .rd_overflow  (rd_overflow)
+  );
+
+  // Hold both resets until each side has seen an edge, then reset or flush either side
+  always_ff @(posedge wr_clk) wr_started <= 1'b1;
+  always_ff @(posedge rd_clk) rd_started <= 1'b1;
+
+  always_comb begin
+    if (!wr_started || !rd_started) assume (!wr_rst_n && !rd_rst_n);
+  end
+
+  // Start a flush or reset on a side only while that side is out of a handshake
+  // A request raised in a handshake can be taken as answered by an acknowledgment still on its
+  // way, so the other side may miss it. Without this rule the proof fails, which
+  // formal/known.txt records. A flush or reset can be held for any time once started.
+  always_ff @(posedge wr_clk) wr_held <= !wr_rst_n;
+  always_ff @(posedge rd_clk) rd_held <= !rd_rst_n || rd_flush;
+
+  always_comb begin
+    if (FRESH_FLUSH && wr_started && !wr_rst_n && !wr_held) assume (!u_fifo.wr_busy);
+    if (FRESH_FLUSH && rd_started && (!rd_rst_n || rd_flush) && !rd_held) assume (!rd_busy);
+  end
+
+  // Mark the followed write with a one and every other write with a zero
+  // The FIFO never looks at its data, so one marked word stands for any word. Storage
+  // starts at zero for the same reason, so a one read back is the followed write.
+  assign write   = wr_rst_n && !u_fifo.wr_busy && wr_valid && !u_fifo.wr_full;
+  assign read    = rd_rst_n && rd_pop && rd_level != '0;
+  assign pick    = write && watch && !watch_armed;
+  assign wr_data = pick;
+
+  always_comb begin
+    if (!wr_started) begin
+      for (int index = 0; index < DEPTH; index++) assume (u_fifo.storage[index] == 1'b0);
+    end
+  end
+
+  // Count writes and reads since each side last left its flush
+  always_ff @(posedge wr_clk) begin
+    if (!wr_rst_n || u_fifo.wr_busy) write_count <= '0;
+    else if (write) write_count <= write_count + 1'b1;
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst_n || rd_busy) read_count <= '0;
+    else if (read) read_count <= read_count + 1'b1;
+  end
+
+  // Follow the marked write through flushes on both sides
+  // A flush of the write side ends its stream. The word is old, and must never be read
+  // again, once the read side also sees a request of either side after that. The tail of
+  // an earlier handshake does not count, since the read side may still read the stream
+  // until it sees the new request.
+  always_ff @(posedge wr_clk) begin
+    if (!wr_started) begin
+      watch_armed   <= 1'b0;
+      watch_flushed <= 1'b0;
+    end else if (pick) begin
+      watch_armed <= 1'b1;
+      watch_index <= write_count;
+    end else if (watch_armed && (!wr_rst_n || u_fifo.wr_busy)) begin
+      watch_flushed <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (!rd_started) begin
+      watch_old  <= 1'b0;
+      watch_read <= 1'b0;
+    end else begin
+      if (watch_flushed && (!rd_rst_n || u_fifo.rd_request || u_fifo.rd_peer_request)) begin
+        watch_old <= 1'b1;
+      end
+      if (read && rd_data) watch_read <= 1'b1;
+    end
+  end
+
+  // Check place, loss and duplication of the followed write
+  // The pointer and storage checks are invariants that help the prover.
+  always_comb begin
+    if (rd_started && wr_started) begin
+      if (wr_rst_n) begin
+        a_write_pointer : assert (u_fifo.wr_pointer == write_count[LEVEL_W-1:0]);
+      end
+      if (rd_rst_n) begin
+        a_read_pointer : assert (u_fifo.rd_pointer == read_count[LEVEL_W-1:0]);
+      end
+      if (pick && !rd_busy) begin
+        a_read_behind : assert (COUNT_W'(write_count - read_count) <= COUNT_W'(DEPTH));
+      end
+      if (read && rd_data) begin
+        a_watch_place : assert (watch_armed && read_count == watch_index);
+        a_watch_once : assert (!watch_read);
+        a_watch_not_old : assert (!watch_old);
+      end
+      if (read && watch_armed && !watch_flushed && !watch_read && read_count == watch_index) begin
+        a_watch_present : assert (rd_data);
+      end
+    end
+  end
+
+  for (genvar index = 0; index < DEPTH; index++) begin : g_slot
+    always_comb begin
+      if (rd_started && wr_started && u_fifo.storage[index]) begin
+        a_marked_slot : assert (watch_armed && ADDR_W'(index) == watch_index[ADDR_W-1:0]);
+      end
+    end
+  end
+
+endmodule
