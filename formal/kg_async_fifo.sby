@@ -4,6 +4,7 @@ flush
 flush_free
 
 [options]
+# Bound the flush proofs at 32 steps of the two clocks, since PDR does not finish them
 depth4: mode prove
 flush: mode bmc
 flush: depth 32
