@@ -651,20 +651,27 @@ Formal proofs
 -------------
 
 ``make formal`` proves, at small sizes, the properties that simulation is least likely to catch:
-order, loss and duplication in the queues, the wait bound of the round-robin pick, and the
-ownership of a snapshot bank. Each proof is a harness in ``formal/`` that instantiates one block,
-drives its inputs freely within the assumptions listed below, and states each property as an
-immediate assertion. A ``.sby`` file beside it names the sources, the parameters and the engine, and
-each of its tasks is one proof. Yosys reads the SystemVerilog through its slang front end, which
-takes immediate assertions but no implication or sequence, so the harness restates each property
-in that form. The same property is a concurrent assertion in the block's bound checker, where every
-unit test of the block checks it under the simulator and under Verilator.
+order, loss and duplication in the queues, the wait bounds of the round-robin picks, progress in the
+secondary-code synchronizer, and the ownership of a snapshot bank from both of its sides. Each proof
+is a harness in ``formal/`` that instantiates one block, drives its inputs freely within the
+assumptions listed below, and states each property as an immediate assertion. A ``.sby`` file beside
+it names the sources, the parameters and the engine, and each of its tasks is one proof. Yosys reads
+the SystemVerilog through its slang front end, which takes immediate assertions but no implication
+or sequence, so the harness restates each property in that form. The same property is a concurrent
+assertion in the block's bound checker, where every unit test of the block checks it under the
+simulator and under Verilator.
 
 ``formal/run.sh`` runs the proofs one at a time and prints each with its kind, result and time. It
 writes the table to ``build/formal/summary.txt`` and keeps each prover log in ``build/formal``. Any
 result other than a pass fails the target, and so do a missing tool, an error and a run over
 ``FORMAL_TIME_LIMIT`` seconds (600 unless you set it). The script sets ``TMPDIR=/tmp``, because ABC
 hangs when the temporary path is long.
+
+Two proofs shrink the lanes to one lane of four channels with ``formal/kg_build_small_pkg.sv``.
+Before any proof, ``formal/run.sh`` compares every parameter of that package with the lite build's
+(``rtl/build/lite``) and stops when one differs other than ``BUILD_NAME``, ``NUM_LANES`` and
+``CHANNELS_PER_LANE``, or when a line of either package cannot be read. A changed lite build
+therefore fails ``make formal`` until the small package follows it.
 
 The queue proofs follow entries that the solver picks. The harness has a free input (``watch``) and
 follows the first entry pushed while it is high, with data that the solver also picks. For the
@@ -701,6 +708,19 @@ other than the followed one the other value.
        help the prover
      - unbounded (PDR)
      - pass, 56 s
+   * - ``kg_async_fifo_flush``
+     - ``kg_async_fifo``, 1 bit wide, depth 4, two free clocks, resets of both sides, read flushes
+     - A followed write is read only in its place (``a_watch_place``), once (``a_watch_once``), never
+       after a flush that follows it on both sides (``a_watch_not_old``), and is there when its place
+       is read before such a flush (``a_watch_present``). The read side is never ahead of the write
+       side (``a_read_behind``)
+     - 32 steps (BMC)
+     - pass, 34.7 s
+   * - ``kg_async_fifo_flush_free``
+     - as above, without the rule on when a flush may start
+     - as above
+     - 32 steps (BMC)
+     - fails at step 25 (known, see below), 6.6 s
    * - ``kg_rr_pick_width3``, ``_width5``, ``_width8``
      - ``kg_codegen_rr_pick`` with the code generator's pointer rule, 3, 5 and 8 requesters
      - A held request waits fewer than WIDTH cycles of an open port (``a_wait_bound``), and only a
@@ -729,6 +749,37 @@ other than the followed one the other value.
      - Capture never writes the bank being read (``a_read_merge``)
      - unbounded (PDR)
      - pass, 1.2 s
+   * - ``kg_acq_ctrl_lite``
+     - ``kg_acq_ctrl`` driving ``kg_acq_snapshot``, 9 samples per snapshot
+     - A pass is offered only on the frozen bank (``a_pass_frozen``), once it holds the job's
+       snapshots of the job's antenna (``a_pass_complete``). A bank is held from the offer of a pass
+       until the array finishes it (``a_hold_searched``), and no sample is written to it meanwhile
+       (``a_no_write_searched``)
+     - unbounded (PDR)
+     - pass, 15.4 s
+   * - ``kg_sec_sync_queue2``
+     - ``kg_sec_sync``, queue of 2
+     - The queue head is taken in the first idle cycle once the store is ready (``a_pop_idle``), a
+       search feeds a chip within every 6 cycles (``a_feed_gap``) and its drain lasts at most 7
+       cycles (``a_drain_bound``)
+     - unbounded (PDR)
+     - pass, 17.0 s
+   * - ``kg_code_fetch_pick_small``
+     - ``kg_code_fetch``, 1 lane of 4 channels (24 requesters), requests and stalls cut free
+     - A starved request waits fewer than 24 picks (``a_starved_wait``), a filling one fewer than 24
+       fill picks after the last starved pick (``a_fill_wait``), and a normal one fewer than 24
+       normal picks (``a_normal_wait``)
+     - unbounded (PDR)
+     - pass, 251 s
+   * - ``kg_mgr_jobs_depth3``
+     - ``kg_mgr_jobs``, queue of 3
+     - A followed host job leaves once, in its place among host jobs (``a_host_place``,
+       ``a_host_present``). A taken reacquisition job is offered next and leaves once
+       (``a_reacq_next``, ``a_reacq_once``). No host job is loaded while a reacquisition is valid or
+       waits, nor without a ready engine (``a_host_after_reacq``), and a reacquisition starts only on
+       a ready engine with nothing offered (``a_reacq_slot``)
+     - unbounded (PDR)
+     - pass, 146 s
    * - ``kg_chan_mgr_owner``
      - ``kg_chan_mgr``, lite (16 channels)
      - A channel waits for a reacquisition search, is searched or waits for release, never two at
@@ -760,14 +811,94 @@ The times come from runs of ``make formal`` on the shared 8-core machine. The sy
 channel manager rows come from a run that took 172 s in all, 70 s of it in the channel manager's
 proofs, and the other rows from an earlier run that took 100 s. The wait proof took 138 s in another
 run under heavier load. The time of the asynchronous FIFO's proof depends on the load: it took 43 to
-99 s one bit wide in different runs, and 162 s two bits wide.
+99 s one bit wide in different runs, and 162 s two bits wide. The rows of the flush, acquisition
+control, synchronizer, code fetch pick and job queue proofs come from a run of ``make formal`` with
+all 20 proofs on the machine loaded about 19 deep on its 8 cores. It took 1,128 s of wall time and
+356 s of processor time as the prover counts it (5.9 minutes, of which the pick proof took 78 s, the
+job queue 48 s, the flush 13 s and the other new proofs 14 s), and every proof passed but the known
+failure.
 
 The order of the dump queue is proved for 12 cycles from reset only. An unbounded attempt by PDR
 had not finished after five minutes, and a bounded one by SMT reached step 11 in six. The bounded
 proof by ABC (BMC3) took 22 to 46 s at depth 12 and 116 s at depth 13, and the time roughly doubles
 with every further step. Within 12 cycles both tagged events can pass through every stage, from the
 lane queue and the batch count to the output register, and a planted fault that sends the higher
-lane first fails at step 4.
+lane first fails at step 4. The depth is not shown to reach every state of the harness. Its model
+has 70 latches, and a reachability run by ABC with BDDs (``reach``), which would have given both an
+unbounded proof and the depth of the last new state, ran out of BDD nodes at the default limit and
+had not finished after 240 s with a limit of 5 million nodes. A state that needs more than 12 cycles
+to reach, such as both lane queues and both batches full while an earlier batch drains, is
+therefore left to ``a_dump_order`` in simulation.
+
+The flush proof of the asynchronous FIFO lets both resets and the read-side flush go up and down at
+any time after the first reset, with two free clocks. It follows one write, marked as the only one
+in the stream, and counts writes and reads since each side last left a handshake. The write is old
+once the write side has been in a handshake after it and the read side has then seen a request of
+either side, and an old write must never be read. A read side still in the tail of an earlier
+handshake has not seen the new flush, so it may still read the stream. PDR had not finished the
+proof after 400 s, with pointer and storage invariants added to help it, so it is bounded at 32
+steps of the two clocks together, which is about 16 cycles of the faster clock and holds one whole
+handshake with writes and reads around it. BMC by ABC took 45 s to step 32 and 97 s to step 35 alone
+on the machine.
+
+Without the rule on when a flush may start, the proof fails at step 25
+(``kg_async_fifo_flush_free``, listed in ``formal/known.txt``). In its trace the read side raises
+a one-cycle flush while it still sees the write side's acknowledgment of the handshake before. It
+takes that acknowledgment as the answer to the new request and drops the request on its next
+cycle, before the write side has seen it. The read side then leaves the handshake at once and reads
+a word written before its flush. A read-side reset in the same window fails the same way, because
+the reset clears the read side's synchronizers while the old acknowledgment is still on its way.
+The write side's reset has the same structure, and was not tried on its own.
+The front end holds each flush of antenna 1 for the whole handshake of antenna 0's FIFO, which is
+longer than the acknowledgment's return, so only a reset shorter than that return, raised in the
+last cycles of a handshake, can meet the fault there. The specification's claim that even a
+one-cycle reset completes the whole handshake does not hold in that window. The design was not
+changed. ``a_wr_reset_idle`` and ``a_rd_flush_idle`` flag every start of a reset or flush inside a
+handshake in simulation, and ``a_fresh_read`` checks that no word older than the last flush seen by
+the read side is read. All three held in every front-end test.
+
+The acquisition control proof drives ``kg_acq_ctrl`` and ``kg_acq_snapshot`` together, with jobs,
+samples, hints, the array's handshakes and the engine's enable free, so the freeze and the capture
+are the real ones. Its own count of the passes taken and not finished stands in for the array.
+It shows the control's half of the bank ownership that the snapshot proof assumes: the bank a pass
+reads is held from the offer until the array finishes the pass. Planted faults in a copy each
+failed it: a hold that drops once a pass is taken (``a_hold_searched``, step 26), passes sent to
+the capturing bank (``a_pass_frozen``, ``a_pass_complete`` and ``a_no_write_searched``, step 26),
+and a reuse of the frozen bank without the count check (``a_pass_complete``, step 35). In
+simulation ``kg_acq_chk`` keeps its own count of running passes and checks ``a_pass_frozen``,
+``a_pass_complete`` and ``a_hold_searched``, with ``a_done_taken`` and ``a_running_bound`` for the
+array. ``a_no_write_searched`` has no twin of its own, because the checker is bound to the control
+and the capture gate on a held bank is in the snapshot store.
+
+The synchronizer proof takes every request, result handshake and store word free. Its bounds are
+the smallest proved: a gap of 5 cycles between chips fails at step 10, and a drain bound of 6
+cycles did not finish in 120 s. With results taken at once, a request at the head of the queue
+therefore starts within 1 cycle of the store being ready and the unit idle, and its search ends
+within 3 + 6 (1,800 + N - 1) + 7 cycles, N being its sign count. This bound is far above the
+1,800 + N + 24 cycles of the specification, which ``a_search_bound`` checks in simulation only. A
+request at place k in the queue waits for the k searches ahead of it.
+
+The pick proof instantiates the whole ``kg_code_fetch``, and its script cuts the three request
+vectors and the refill stage's free flag loose (``cutpoint``), so the picks and both pointers are
+the real RTL while the requests take every nested pattern. A starved request shares the fill
+pointer with the filling ones and is served first, so a filling request waits without bound while
+starved requests keep coming. Its count restarts at each starved pick for that reason. The counts
+are of picks, not cycles, because a pick waits for the refill stage. A planted fault that leaves
+the normal pointer in place failed the proof at step 25. Its trace was not written, because the
+replay of the trace had not finished after 5 minutes.
+
+The job queue proof was made on the present ``kg_mgr_jobs``. The reacquisition jobs that reuse the
+frozen window were not on the main branch when it was made, and the proof must be run again once
+they are. Host jobs, reacquisition jobs and the engine's ready are free. Planted faults in a copy
+failed it: a host job loaded while a reacquisition waits (step 3), and a reacquisition job
+accepted but never offered (step 4). Their traces were not written, because the trace conversion
+of the prover stopped with an error, so the failing assertions are not named here. In simulation
+``kg_mgr_jobs_chk``, bound to the job queue, keeps a copy of every host job taken into the queue
+and checks that each leaves once, in order and unchanged (``a_host_order``, ``a_host_count``), that a
+taken reacquisition job is offered next (``a_reacq_next``), and ``a_host_after_reacq`` and
+``a_reacq_slot`` as in the proof. The synchronizer's bounds are ``a_pop_idle``, ``a_feed_gap`` and
+``a_drain_bound`` in ``kg_sync_chk``, and the pick bounds are ``a_pick_wait`` for every requester in
+``kg_codegen_fetch_chk``.
 
 The mutant proof is a miter. The proof writes the mutated copy of ``kg_code_fetch_stream`` into its
 own build folder with ``sed`` and stops if the mutated line is missing, so no mutated RTL is
@@ -792,9 +923,31 @@ guarantees in simulation:
    * - Block
      - Assumption
      - Checked in simulation by
-   * - ``kg_async_fifo``
+   * - ``kg_async_fifo`` (``_depth4``)
      - Both resets are released together once, and the read side never flushes
      - ``fe_reset_domains`` only
+   * - ``kg_async_fifo`` (``_flush``)
+     - Both resets are held until each side has seen a clock edge. Later a reset of either side, or
+       a flush of the read side, starts only while that side is out of a handshake, and can then be
+       held for any time
+     - ``a_wr_reset_idle``, ``a_rd_flush_idle``
+   * - ``kg_acq_ctrl``
+     - A sample comes at most every other cycle. The array finishes only passes it has taken and
+       holds at most three passes of a bank
+     - ``a_decim_spacing``, ``a_done_taken``, ``a_running_bound``
+   * - ``kg_sec_sync``
+     - The store stays ready once filled, and every request carries a secondary code with p at most
+       3,607 and w below it
+     - not checked by an assertion. The code generator's fill and the loop engine's code table
+       provide them
+   * - ``kg_code_fetch`` (picks)
+     - The request vectors are nested (starved within filling within needy)
+     - ``a_pick_nested``
+   * - ``kg_mgr_jobs``
+     - A reacquisition job is offered only while the manager reports a reacquisition waiting, and
+       stays offered until taken
+     - not checked by an assertion. The channel manager's ``predict_busy`` holds the waiting flag
+       from the pick until the job is taken
    * - ``kg_codegen_rr_pick``
      - A request is held until it is granted
      - ``a_request_held``
@@ -819,13 +972,13 @@ guarantees in simulation:
 
 In simulation the FIFO checkers keep a copy of every entry, placed by their own counts of pushes and
 pops, and check each pop against the copy (``a_copy_order``), which covers every entry where the
-proof covers any one. The asynchronous FIFO's counts restart at a flush, as its pointers do. The dump
-queue's checker follows one event at a time, the next one pushed after the last followed event has
-left (``a_dump_order``). It places the event when its sample closes, after every event of earlier
-samples, the events of lower lanes in its sample and those ahead of it in its own lane. A planted
-fault in each FIFO (a write pointer that stalls once, a read pointer that stalls once) failed
-``a_copy_order`` in ``mgr_job_refuse`` and ``fe_fifo_order`` under the simulator, and one that
-drains the higher lane first failed ``a_dump_order`` in ``lane_dump_order``, each in lite on
+proof covers any one. The asynchronous FIFO's counts restart at a flush, as its pointers do. The
+dump queue's checker follows one event at a time, the next one pushed after the last followed event
+has left (``a_dump_order``). It places the event when its sample closes, after every event of
+earlier samples, the events of lower lanes in its sample and those ahead of it in its own lane. A
+planted fault in each FIFO (a write pointer that stalls once, a read pointer that stalls once)
+failed ``a_copy_order`` in ``mgr_job_refuse`` and ``fe_fifo_order`` under the simulator, and one
+that drains the higher lane first failed ``a_dump_order`` in ``lane_dump_order``, each in lite on
 ``amber``.
 
 The channel manager proofs take every input of the manager free, host commands, jobs, search
@@ -854,7 +1007,8 @@ with a push did not fail ``a_drain_step`` in ``mgr_job_refuse``, ``mgr_handoff_b
 shown to fail in simulation.
 
 A proof that fails on a known design fault is listed in ``formal/known.txt``, and
-``formal/run.sh`` then reports it as a known failure without failing the target. The list is empty.
+``formal/run.sh`` then reports it as a known failure without failing the target. The list holds
+``kg_async_fifo_flush_free`` (see above).
 ``kg_chan_mgr_release`` failed until the fault it found was fixed. In its trace the host releases
 channel 4 while a reacquisition search of that channel is running, and the release is decided in the
 same cycle in which the result unit checks the returned failed search (``RESULT_DECIDE``) against
@@ -864,18 +1018,19 @@ manager would have released it a second time. The manager now marks a channel fo
 failed search only while the channel's searching bit is still set, which the host's command clears.
 The proof passes on the fixed manager. No simulation test reaches this race.
 
-These were not proved: the asynchronous FIFO across a flush, progress within a bound for the
-asynchronous FIFO and the dump queue, the code fetch unit's use of three picks with two pointers,
-the search job queue's hand-over between host jobs and reacquisition jobs, and the acquisition
-controller's side of the bank ownership, whose hold the snapshot proof assumes. The pick proof
-copies the code generator's pointer rule into its harness, so a change to that rule is caught only
-by ``a_wait_bound`` in simulation.
+These were not proved: the asynchronous FIFO across a flush beyond 32 steps, or with a flush that
+starts inside a handshake (which fails), progress within a bound for the asynchronous FIFO and the
+dump queue, the dump queue's order beyond 12 cycles, the synchronizer's search bound of the
+specification, and a bound in cycles on the code fetch's picks. The round-robin proof copies the
+code generator's pointer rule into its harness, so a change to that rule is caught there only by
+``a_wait_bound`` in simulation, while ``kg_code_fetch_pick_small`` proves the rule in the fetch
+unit itself.
 
 To add a proof, you put a harness and a ``.sby`` file in ``formal/``. Set ``mode prove`` for an
-unbounded proof, or ``mode bmc`` with ``depth`` for a bounded one, since ``formal/run.sh`` reads both
-to report the kind. Start the harness in reset from a register with an initial value, because the
-front end does not honour an initial assumption, and give each assertion a label so that a failure
-names it.
+unbounded proof, or ``mode bmc`` with ``depth`` for a bounded one, since ``formal/run.sh`` reads
+both to report the kind. Start the harness in reset from a register with an initial value, because
+the front end does not honour an initial assumption, and give each assertion a label so that a
+failure names it.
 
 Results
 -------
