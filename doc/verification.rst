@@ -838,8 +838,8 @@ either side, and an old write must never be read. A read side still in the tail 
 handshake has not seen the new flush, so it may still read the stream. PDR had not finished the
 proof after 400 s, with pointer and storage invariants added to help it, so it is bounded at 32
 steps of the two clocks together, which is about 16 cycles of the faster clock and holds one whole
-handshake with writes and reads around it. BMC by ABC took 45 s to step 32 and 97 s to step 35 alone
-on the machine.
+handshake with writes and reads around it. BMC by ABC took 45 s to step 32 and 97 s to step 35 in
+a run of its own on the loaded machine.
 
 Without the rule on when a flush may start, the proof fails at step 25
 (``kg_async_fifo_flush_free``, listed in ``formal/known.txt``). In its trace the read side raises
@@ -855,7 +855,8 @@ last cycles of a handshake, can meet the fault there. The specification's claim 
 one-cycle reset completes the whole handshake does not hold in that window. The design was not
 changed. ``a_wr_reset_idle`` and ``a_rd_flush_idle`` flag every start of a reset or flush inside a
 handshake in simulation, and ``a_fresh_read`` checks that no word older than the last flush seen by
-the read side is read. All three held in every front-end test.
+the read side is read. All three held in the 72 runs of the nine front-end tests, in both builds
+under the simulator and Verilator.
 
 The acquisition control proof drives ``kg_acq_ctrl`` and ``kg_acq_snapshot`` together, with jobs,
 samples, hints, the array's handshakes and the engine's enable free, so the freeze and the capture
