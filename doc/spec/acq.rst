@@ -255,6 +255,10 @@ The array pulses ``snap.start`` with the bank and window snapshot. From the thir
 pulse the store gives the 40,920 samples in order, one per cycle with ``snap.valid`` high and no
 gaps. A new start must not come before the last sample.
 
+The read pointer keeps its slot within the nine samples of a word, so the store never picks a slot
+past the word. Should the slot pass the ninth sample, the store gives zero for that sample rather
+than an unknown value.
+
 A bank that a pass still needs must not be written. The control holds capture into a bank from
 the moment a pass on it is offered until the array has finished every pass it took on it. This
 matters only when a job freezes the capturing bank while the array still reads the other bank for
@@ -405,6 +409,12 @@ which is about twice as large per bit, loses a tie. The 256x34 macro was added f
 buffers, which take 45 of them each with 19-bit partial sums, and the noncoherent memory takes
 eight 256x256 macros instead of 64 of 256x32. The choices of the other users of the wrapper (code
 store, loop state, register banks) are unchanged.
+
+Both RAM wrappers (``kg_ram_1p`` and the one-read one-write ``kg_ram_1r1w``) keep an array of up to
+4,096 bits in registers. When ``DEPTH`` is not a power of two, an address of ``DEPTH`` or more reads
+zero and a write to it is dropped, so no read passes the end of the array. A deeper array is built
+from macros. There, an address past ``DEPTH`` reaches the spare entries of the last row of macros,
+and an address past every row reads zero.
 
 Other known limits are given in the back-end section: ratio test 2 is limited by the exclusion
 zone, and the tracker is greedy, so its entries depend on the order in which candidates arrive.

@@ -48,8 +48,10 @@ module kg_acq_fft_twiddle #(
   };
 
   localparam int MAGNITUDES = 5;
+  localparam int PICK_W = $clog2(MAGNITUDES);
+  localparam int PICKS = 1 << PICK_W;
 
-  typedef logic [$clog2(MAGNITUDES)-1:0] magnitude_t;
+  typedef logic [PICK_W-1:0] magnitude_t;
 
   // Twiddle parts differ only in sign among these magnitudes
   localparam logic signed [TWIDDLE_W-1:0] MAGNITUDE[MAGNITUDES] = '{
@@ -90,8 +92,8 @@ module kg_acq_fft_twiddle #(
 
     logic signed [TWIDDLE_W-1:0] w_re;
     logic signed [TWIDDLE_W-1:0] w_im;
-    product_t scaled_re[MAGNITUDES];
-    product_t scaled_im[MAGNITUDES];
+    product_t scaled_re[PICKS];
+    product_t scaled_im[PICKS];
     magnitude_t pick_re_of_re;
     magnitude_t pick_re_of_im;
     magnitude_t pick_im_of_re;
@@ -128,6 +130,12 @@ module kg_acq_fft_twiddle #(
         assign scaled_re[index] = '0;
         assign scaled_im[index] = '0;
       end
+    end
+
+    // Fill the picks that no twiddle makes with zero, so that every pick reads a defined product
+    for (genvar index = MAGNITUDES; index < PICKS; index++) begin : g_spare
+      assign scaled_re[index] = '0;
+      assign scaled_im[index] = '0;
     end
 
     // Register the twiddle choice, one set per product to split the fan-out

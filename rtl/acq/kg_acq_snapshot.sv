@@ -284,9 +284,10 @@ module kg_acq_snapshot
     end
   end
 
+  // Give zero for a slot past the word, which the pointer never reaches, so that no read is unknown
   always_ff @(posedge clk) begin
     if (out_pending) begin
-      snap.sample <= decim_sample_t'(word_now[out_slot]);
+      snap.sample <= (out_slot < WORD_SLOT_W'(WORD_SAMPLES)) ? decim_sample_t'(word_now[out_slot]) : '0;
     end
   end
 
