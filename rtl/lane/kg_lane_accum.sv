@@ -34,16 +34,31 @@ module kg_lane_accum
   logic       unread_q   [CHANNELS_PER_LANE];
   /* verilator lint_on UNUSEDSIGNAL */
   dump_taps_t acc_read;
+  (* keep *)dump_taps_t acc_plus;
   dump_taps_t sum;
   dump_taps_t acc_next;
   logic       write_acc;
   logic       write_dump;
 
-  // Add the products
+  // Add the products, then choose by the restart and add flags
+  // The flags fan out to every tap bit, so they only pick among finished sums. The full sum is kept as a
+  // wire, or synthesis steers the adder operands with them and the fan-out lands in front of the carry chain.
   always_comb begin
     for (int t = 0; t < NUM_TAPS; t++) begin
-      sum[t].i = (in_restart ? '0 : acc_read[t].i) + (in_add ? TAP_W'(in_i[t]) : '0);
-      sum[t].q = (in_restart ? '0 : acc_read[t].q) + (in_add ? TAP_W'(in_q[t]) : '0);
+      acc_plus[t].i = acc_read[t].i + TAP_W'(in_i[t]);
+      acc_plus[t].q = acc_read[t].q + TAP_W'(in_q[t]);
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TAPS; t++) begin
+      if (in_add) begin
+        sum[t].i = in_restart ? TAP_W'(in_i[t]) : acc_plus[t].i;
+        sum[t].q = in_restart ? TAP_W'(in_q[t]) : acc_plus[t].q;
+      end else begin
+        sum[t].i = in_restart ? '0 : acc_read[t].i;
+        sum[t].q = in_restart ? '0 : acc_read[t].q;
+      end
     end
   end
 

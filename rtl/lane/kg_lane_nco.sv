@@ -55,10 +55,15 @@ module kg_lane_nco
 );
 
   localparam int LATE_W = 8;
-  localparam int PART_W = CARR_RATE_W + 6;
+  localparam int FACTOR_W = CARR_RATE_W + 1;
+  localparam int FACTOR_SPLIT = 17;
+  localparam int BOTTOM_W = FACTOR_SPLIT + 5;
+  localparam int TOP_W = FACTOR_W - FACTOR_SPLIT + 5;
   localparam int SUM_W = 44;
+  localparam int TERMS = 9;
+  localparam int LOW_SUM_W = CARR_PHASE_W + 4;
   localparam int STEP_W = SUM_W - CARR_PHASE_W;
-  localparam int CHIP_OFS_W = 12;
+  localparam int CHIP_OFS_W = SUM_W - CODE_FRAC_W;
   localparam int HALF_N_W = SAMPLE_N_W / 2;
   localparam logic [CHIP_IDX_W-1:0] LAST_CHIP = CHIP_IDX_W'(PRIMARY_LEN - 1);
   localparam logic [SEC_IDX_W-1:0] LAST_SEC = SEC_IDX_W'(SECONDARY_LEN - 1);
@@ -78,8 +83,52 @@ module kg_lane_nco
     logic [LATE_W-1:0] lateness;
   } apply_check_t;
 
+  typedef logic [TERMS-1:0][SUM_W-1:0] terms_t;
+
   function automatic logic signed [4:0] nibble(input logic [3:0] value);
     return $signed({1'b0, value});
+  endfunction
+
+  // Multiply the unsigned bottom or the signed top of a factor by a lateness nibble
+  function automatic logic signed [BOTTOM_W-1:0] bottom_product(
+      input logic [FACTOR_SPLIT-1:0] bottom, input logic [3:0] value);
+    return BOTTOM_W'($signed({1'b0, bottom})) * BOTTOM_W'(nibble(value));
+  endfunction
+
+  function automatic logic signed [TOP_W-1:0] top_product(
+      input logic signed [FACTOR_W-FACTOR_SPLIT-1:0] top, input logic [3:0] value);
+    return TOP_W'(top) * TOP_W'(nibble(value));
+  endfunction
+
+  // Place the product of a factor half and a lateness nibble at its weight
+  function automatic logic [SUM_W-1:0] bottom_term(input logic signed [BOTTOM_W-1:0] part,
+                                                   input int digit);
+    return SUM_W'(part) << (4 * digit);
+  endfunction
+
+  function automatic logic [SUM_W-1:0] top_term(input logic signed [TOP_W-1:0] part,
+                                                input int digit);
+    return SUM_W'(part) << (FACTOR_SPLIT + 4 * digit);
+  endfunction
+
+  // Add the terms below the phase, keeping the carries out
+  function automatic logic [LOW_SUM_W-1:0] low_sum(input terms_t terms);
+    logic [LOW_SUM_W-1:0] sum;
+    sum = '0;
+    for (int term = 0; term < TERMS; term++) begin
+      sum = sum + LOW_SUM_W'(terms[term][CARR_PHASE_W-1:0]);
+    end
+    return sum;
+  endfunction
+
+  // Add the terms above the phase, without the carries from below
+  function automatic logic [STEP_W-1:0] high_sum(input terms_t terms);
+    logic [STEP_W-1:0] sum;
+    sum = '0;
+    for (int term = 0; term < TERMS; term++) begin
+      sum = sum + terms[term][SUM_W-1:CARR_PHASE_W];
+    end
+    return sum;
   endfunction
 
   // Compare a sample with an apply sample in two halves
@@ -108,25 +157,25 @@ module kg_lane_nco
   endfunction
 
   // Per-channel state arrays
-  nco_state_t                      state_q              [CHANNELS_PER_LANE];
-  logic                            active_q             [CHANNELS_PER_LANE];
-  gen_t                            gen_q                [CHANNELS_PER_LANE];
-  logic         [   ANTENNA_W-1:0] antenna_q            [CHANNELS_PER_LANE];
-  logic         [   SPACING_W-1:0] code_spacing_q       [CHANNELS_PER_LANE];
-  logic         [   SPACING_W-1:0] subc_spacing_q       [CHANNELS_PER_LANE];
-  logic                            sub_dump_q           [CHANNELS_PER_LANE];
-  chan_status_t                    status_q             [CHANNELS_PER_LANE];
-  logic                            starting_q           [CHANNELS_PER_LANE];
+  nco_state_t                      state_q             [CHANNELS_PER_LANE];
+  logic                            active_q            [CHANNELS_PER_LANE];
+  gen_t                            gen_q               [CHANNELS_PER_LANE];
+  logic         [   ANTENNA_W-1:0] antenna_q           [CHANNELS_PER_LANE];
+  logic         [   SPACING_W-1:0] code_spacing_q      [CHANNELS_PER_LANE];
+  logic         [   SPACING_W-1:0] subc_spacing_q      [CHANNELS_PER_LANE];
+  logic                            sub_dump_q          [CHANNELS_PER_LANE];
+  chan_status_t                    status_q            [CHANNELS_PER_LANE];
+  logic                            starting_q          [CHANNELS_PER_LANE];
 
   // Pending registers
-  logic                            cmd_full_q           [CHANNELS_PER_LANE];
-  gen_t                            cmd_gen_q            [CHANNELS_PER_LANE];
-  sample_n_t                       cmd_apply_q          [CHANNELS_PER_LANE];
-  pending_cmd_t                    cmd_q                [CHANNELS_PER_LANE];
-  logic                            loop_full_q          [CHANNELS_PER_LANE];
-  gen_t                            loop_gen_q           [CHANNELS_PER_LANE];
-  sample_n_t                       loop_apply_q         [CHANNELS_PER_LANE];
-  loop_update_t                    loop_q               [CHANNELS_PER_LANE];
+  logic                            cmd_full_q          [CHANNELS_PER_LANE];
+  gen_t                            cmd_gen_q           [CHANNELS_PER_LANE];
+  sample_n_t                       cmd_apply_q         [CHANNELS_PER_LANE];
+  pending_cmd_t                    cmd_q               [CHANNELS_PER_LANE];
+  logic                            loop_full_q         [CHANNELS_PER_LANE];
+  gen_t                            loop_gen_q          [CHANNELS_PER_LANE];
+  sample_n_t                       loop_apply_q        [CHANNELS_PER_LANE];
+  loop_update_t                    loop_q              [CHANNELS_PER_LANE];
 
   // Slot sequencer
   logic                            seq_valid;
@@ -202,10 +251,10 @@ module kg_lane_nco
   logic signed  [   CODE_RATE_W:0] c_cmd_code_factor;
   logic signed  [   CARR_RATE_W:0] c_loop_carr_factor;
   logic signed  [   CODE_RATE_W:0] c_loop_code_factor;
-  logic         [      LATE_W-1:0] c_cmd_carr_lateness;
-  logic         [      LATE_W-1:0] c_cmd_code_lateness;
-  logic         [      LATE_W-1:0] c_loop_carr_lateness;
-  logic         [      LATE_W-1:0] c_loop_code_lateness;
+  logic         [      LATE_W-1:0] c_cmd_carr_lateness [                2];
+  logic         [      LATE_W-1:0] c_cmd_code_lateness [                2];
+  logic         [      LATE_W-1:0] c_loop_carr_lateness[                2];
+  logic         [      LATE_W-1:0] c_loop_code_lateness[                2];
   logic         [   SEC_IDX_W-1:0] c_sec_sum;
   logic         [   SEC_IDX_W+1:0] c_sec_sum_wide;
 
@@ -223,16 +272,16 @@ module kg_lane_nco
   logic                            d_sub_dump;
   chan_status_t                    d_status;
   logic                            d_restart;
-  logic signed  [      PART_W-1:0] d_cmd_carr_low;
-  logic signed  [      PART_W-1:0] d_cmd_carr_high;
-  logic signed  [      PART_W-1:0] d_cmd_code_low;
-  logic signed  [      PART_W-1:0] d_cmd_code_high;
-  logic signed  [      PART_W-1:0] d_loop_carr_low;
-  logic signed  [      PART_W-1:0] d_loop_carr_high;
-  logic signed  [      PART_W-1:0] d_loop_code_low;
-  logic signed  [      PART_W-1:0] d_loop_code_high;
-  logic signed  [       SUM_W-1:0] d_phase_sum;
-  logic signed  [       SUM_W-1:0] d_code_sum;
+  logic signed  [    BOTTOM_W-1:0] d_cmd_carr_bottom   [                2];
+  logic signed  [       TOP_W-1:0] d_cmd_carr_top      [                2];
+  logic signed  [    BOTTOM_W-1:0] d_cmd_code_bottom   [                2];
+  logic signed  [       TOP_W-1:0] d_cmd_code_top      [                2];
+  logic signed  [    BOTTOM_W-1:0] d_loop_carr_bottom  [                2];
+  logic signed  [       TOP_W-1:0] d_loop_carr_top     [                2];
+  logic signed  [    BOTTOM_W-1:0] d_loop_code_bottom  [                2];
+  logic signed  [       TOP_W-1:0] d_loop_code_top     [                2];
+  terms_t                          d_phase_terms;
+  terms_t                          d_code_terms;
   logic         [  CHIP_IDX_W-1:0] d_ms_base;
 
   // Stage E
@@ -249,6 +298,10 @@ module kg_lane_nco
   logic                            e_sub_dump;
   chan_status_t                    e_status;
   logic                            e_restart;
+  logic         [      STEP_W-1:0] e_phase_high;
+  logic         [             3:0] e_phase_carry;
+  logic         [  CHIP_OFS_W-1:0] e_code_high;
+  logic         [             3:0] e_code_carry;
   logic signed  [      STEP_W-1:0] e_cycles_step;
   logic signed  [  CHIP_OFS_W-1:0] e_chip_ofs;
   logic signed  [    CHIP_IDX_W:0] e_chip_in_ms;
@@ -484,19 +537,21 @@ module kg_lane_nco
   // Only the lateness is gated, so the control stays off the wide factor paths. A lateness of zero gives a
   // zero correction.
   always_ff @(posedge clk) begin
-    c_cmd_carr_factor <= (CARR_RATE_W + 1)'(b_cmd.nco.carr_rate);
-    c_cmd_code_factor <= $signed({1'b0, b_cmd.nco.code_rate});
+    c_cmd_carr_factor  <= (CARR_RATE_W + 1)'(b_cmd.nco.carr_rate);
+    c_cmd_code_factor  <= $signed({1'b0, b_cmd.nco.code_rate});
     c_loop_carr_factor <= b_loop_carr_factor;
     c_loop_code_factor <= b_loop_code_factor;
   end
 
-  // Give the carrier and code products a lateness copy each, which halves the load on each bit
+  // Give each factor half of each product a lateness copy, which keeps the load on each bit low
   (* keep *)
   always_ff @(posedge clk) begin
-    c_cmd_carr_lateness  <= (b_start && b_cmd_late) ? b_cmd_lateness : '0;
-    c_cmd_code_lateness  <= (b_start && b_cmd_late) ? b_cmd_lateness : '0;
-    c_loop_carr_lateness <= (b_loop_take && b_loop_late) ? b_loop_lateness : '0;
-    c_loop_code_lateness <= (b_loop_take && b_loop_late) ? b_loop_lateness : '0;
+    for (int copy = 0; copy < 2; copy++) begin
+      c_cmd_carr_lateness[copy]  <= (b_start && b_cmd_late) ? b_cmd_lateness : '0;
+      c_cmd_code_lateness[copy]  <= (b_start && b_cmd_late) ? b_cmd_lateness : '0;
+      c_loop_carr_lateness[copy] <= (b_loop_take && b_loop_late) ? b_loop_lateness : '0;
+      c_loop_code_lateness[copy] <= (b_loop_take && b_loop_late) ? b_loop_lateness : '0;
+    end
   end
 
   // Add the secondary adjustment modulo 1800
@@ -534,25 +589,52 @@ module kg_lane_nco
     d_ms_base <= (CHIP_IDX_W'(c_state.ms_idx) << 10) - CHIP_IDX_W'(c_state.ms_idx);
   end
 
-  // Multiply by each half of the lateness
+  // Multiply each factor half by each lateness nibble
+  // The factor is split so that no product carries over its full width in this stage.
   always_ff @(posedge clk) begin
-    d_cmd_carr_low   <= PART_W'(c_cmd_carr_factor) * PART_W'(nibble(c_cmd_carr_lateness[3:0]));
-    d_cmd_carr_high  <= PART_W'(c_cmd_carr_factor) * PART_W'(nibble(c_cmd_carr_lateness[7:4]));
-    d_cmd_code_low   <= PART_W'(c_cmd_code_factor) * PART_W'(nibble(c_cmd_code_lateness[3:0]));
-    d_cmd_code_high  <= PART_W'(c_cmd_code_factor) * PART_W'(nibble(c_cmd_code_lateness[7:4]));
-    d_loop_carr_low  <= PART_W'(c_loop_carr_factor) * PART_W'(nibble(c_loop_carr_lateness[3:0]));
-    d_loop_carr_high <= PART_W'(c_loop_carr_factor) * PART_W'(nibble(c_loop_carr_lateness[7:4]));
-    d_loop_code_low  <= PART_W'(c_loop_code_factor) * PART_W'(nibble(c_loop_code_lateness[3:0]));
-    d_loop_code_high <= PART_W'(c_loop_code_factor) * PART_W'(nibble(c_loop_code_lateness[7:4]));
+    for (int digit = 0; digit < 2; digit++) begin
+      d_cmd_carr_bottom[digit] <= bottom_product(
+          c_cmd_carr_factor[FACTOR_SPLIT-1:0], c_cmd_carr_lateness[0][4*digit+:4]
+      );
+      d_cmd_carr_top[digit] <= top_product(
+          c_cmd_carr_factor[FACTOR_W-1:FACTOR_SPLIT], c_cmd_carr_lateness[1][4*digit+:4]
+      );
+      d_cmd_code_bottom[digit] <= bottom_product(
+          c_cmd_code_factor[FACTOR_SPLIT-1:0], c_cmd_code_lateness[0][4*digit+:4]
+      );
+      d_cmd_code_top[digit] <= top_product(
+          c_cmd_code_factor[FACTOR_W-1:FACTOR_SPLIT], c_cmd_code_lateness[1][4*digit+:4]
+      );
+      d_loop_carr_bottom[digit] <= bottom_product(
+          c_loop_carr_factor[FACTOR_SPLIT-1:0], c_loop_carr_lateness[0][4*digit+:4]
+      );
+      d_loop_carr_top[digit] <= top_product(
+          c_loop_carr_factor[FACTOR_W-1:FACTOR_SPLIT], c_loop_carr_lateness[1][4*digit+:4]
+      );
+      d_loop_code_bottom[digit] <= bottom_product(
+          c_loop_code_factor[FACTOR_SPLIT-1:0], c_loop_code_lateness[0][4*digit+:4]
+      );
+      d_loop_code_top[digit] <= top_product(
+          c_loop_code_factor[FACTOR_W-1:FACTOR_SPLIT], c_loop_code_lateness[1][4*digit+:4]
+      );
+    end
   end
 
-  // Add the halves to the phases
-  // The bits above the carrier phase go to the cycles one stage later, so the 64-bit sum is split over two
-  // stages.
-  assign d_phase_sum = SUM_W'({1'b0, d_state.carr_phase}) + SUM_W'(d_cmd_carr_low) + (SUM_W'(d_cmd_carr_high) <<< 4)
-      + SUM_W'(d_loop_carr_low) + (SUM_W'(d_loop_carr_high) <<< 4);
-  assign d_code_sum = SUM_W'({1'b0, d_state.code_frac}) + SUM_W'(d_cmd_code_low) + (SUM_W'(d_cmd_code_high) <<< 4)
-      + SUM_W'(d_loop_code_low) + (SUM_W'(d_loop_code_high) <<< 4);
+  // Gather the phases and the products at their weights
+  always_comb begin
+    d_phase_terms[0] = SUM_W'(d_state.carr_phase);
+    d_code_terms[0]  = SUM_W'(d_state.code_frac);
+    for (int digit = 0; digit < 2; digit++) begin
+      d_phase_terms[1+digit] = bottom_term(d_cmd_carr_bottom[digit], digit);
+      d_phase_terms[3+digit] = top_term(d_cmd_carr_top[digit], digit);
+      d_phase_terms[5+digit] = bottom_term(d_loop_carr_bottom[digit], digit);
+      d_phase_terms[7+digit] = top_term(d_loop_carr_top[digit], digit);
+      d_code_terms[1+digit]  = bottom_term(d_cmd_code_bottom[digit], digit);
+      d_code_terms[3+digit]  = top_term(d_cmd_code_top[digit], digit);
+      d_code_terms[5+digit]  = bottom_term(d_loop_code_bottom[digit], digit);
+      d_code_terms[7+digit]  = top_term(d_loop_code_top[digit], digit);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) e_valid <= 1'b0;
@@ -560,24 +642,29 @@ module kg_lane_nco
   end
 
   always_ff @(posedge clk) begin
-    e_slot             <= d_slot;
-    e_sample_n         <= d_sample_n;
-    e_sample           <= d_sample;
-    e_state            <= d_state;
-    e_state.carr_phase <= d_phase_sum[CARR_PHASE_W-1:0];
-    e_cycles_step      <= d_phase_sum[SUM_W-1:CARR_PHASE_W];
-    e_state.code_frac  <= d_code_sum[CODE_FRAC_W-1:0];
-    e_chip_ofs         <= d_code_sum[SUM_W-1:CODE_FRAC_W];
-    e_chip_in_ms       <= $signed({1'b0, d_state.chip_idx - d_ms_base});
-    e_active           <= d_active;
-    e_gen              <= d_gen;
-    e_antenna          <= d_antenna;
-    e_code_spacing     <= d_code_spacing;
-    e_subc_spacing     <= d_subc_spacing;
-    e_sub_dump         <= d_sub_dump;
-    e_status           <= d_status;
-    e_restart          <= d_restart;
+    e_slot                              <= d_slot;
+    e_sample_n                          <= d_sample_n;
+    e_sample                            <= d_sample;
+    e_state                             <= d_state;
+    {e_phase_carry, e_state.carr_phase} <= low_sum(d_phase_terms);
+    e_phase_high                        <= high_sum(d_phase_terms);
+    {e_code_carry, e_state.code_frac}   <= low_sum(d_code_terms);
+    e_code_high                         <= high_sum(d_code_terms);
+    e_chip_in_ms                        <= $signed({1'b0, d_state.chip_idx - d_ms_base});
+    e_active                            <= d_active;
+    e_gen                               <= d_gen;
+    e_antenna                           <= d_antenna;
+    e_code_spacing                      <= d_code_spacing;
+    e_subc_spacing                      <= d_subc_spacing;
+    e_sub_dump                          <= d_sub_dump;
+    e_status                            <= d_status;
+    e_restart                           <= d_restart;
   end
+
+  // Carry the phase sums into the whole cycles and chips
+  // The sums are split at the phase a stage earlier, so no carry runs the full 44 bits in one cycle.
+  assign e_cycles_step = e_phase_high + STEP_W'(e_phase_carry);
+  assign e_chip_ofs    = e_code_high + CHIP_OFS_W'(e_code_carry);
 
   // Move the chip index by the whole chips of the correction
   assign e_chip_moved = $signed({2'b00, e_state.chip_idx}) + (CHIP_IDX_W + 2)'(e_chip_ofs);

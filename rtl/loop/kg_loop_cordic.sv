@@ -25,6 +25,10 @@ module kg_loop_cordic #(
   localparam int GUARD_W = 6;
   localparam int XY_W = IN_W + GUARD_W + 4;
   localparam int Z_W = 20;
+  localparam int LOW_W = XY_W / 2;
+  localparam int HIGH_W = XY_W - LOW_W;
+  localparam int WAYS = 4;
+  localparam logic [WAYS-1:0] SUBTRACT = 4'b0110;
 
   // Arctangent of 2^-i in 2^-20 cycle
   localparam logic [Z_W-1:0] ATAN_TABLE[ITERATIONS] = '{
@@ -90,12 +94,38 @@ module kg_loop_cordic #(
     (* keep *) logic signed [XY_W-1:0] y_up;
     logic [Z_W-1:0] z_down;
     logic [Z_W-1:0] z_up;
+    logic [XY_W-1:0] base[WAYS];
+    logic [XY_W-1:0] operand[WAYS];
+    logic [XY_W-1:0] sum[WAYS];
 
-    assign x_down = x[stage] + (y[stage] >>> stage);
-    assign y_down = y[stage] - (x[stage] >>> stage);
+    // Order the sums as x down, y down, x up and y up, with a subtrahend inverted
+    assign base = '{x[stage], y[stage], x[stage], y[stage]};
+    assign operand = '{
+            y[stage] >>> stage,
+            ~(x[stage] >>> stage),
+            ~(y[stage] >>> stage),
+            x[stage] >>> stage
+        };
+
+    // Add in two halves, with both upper sums ready before the lower carry
+    // The upper sums are kept apart, or synthesis joins them into one adder behind the lower carry and the
+    // carry chain runs the full width again.
+    for (genvar way = 0; way < WAYS; way++) begin : g_way
+      (* keep *) logic [LOW_W:0] low;
+      (* keep *) logic [HIGH_W-1:0] high_plain;
+      (* keep *) logic [HIGH_W-1:0] high_carry;
+
+      assign low = {1'b0, base[way][LOW_W-1:0]} + {1'b0, operand[way][LOW_W-1:0]} + (LOW_W + 1)'(SUBTRACT[way]);
+      assign high_plain = base[way][XY_W-1:LOW_W] + operand[way][XY_W-1:LOW_W];
+      assign high_carry = base[way][XY_W-1:LOW_W] + operand[way][XY_W-1:LOW_W] + 1'b1;
+      assign sum[way] = {low[LOW_W] ? high_carry : high_plain, low[LOW_W-1:0]};
+    end
+
+    assign x_down = sum[0];
+    assign y_down = sum[1];
+    assign x_up   = sum[2];
+    assign y_up   = sum[3];
     assign z_down = z[stage] + ATAN_TABLE[stage];
-    assign x_up   = x[stage] - (y[stage] >>> stage);
-    assign y_up   = y[stage] + (x[stage] >>> stage);
     assign z_up   = z[stage] - ATAN_TABLE[stage];
 
     always_ff @(posedge clk) begin

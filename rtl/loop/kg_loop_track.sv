@@ -56,6 +56,7 @@ module kg_loop_track
 );
 
   localparam int ACC_W = 56;
+  localparam int HALF_N_W = SAMPLE_N_W / 2;
   localparam int FREQ_FRAC_W = 24;
   localparam int STAT_W = 36;
   localparam int COUNT_W = 8;
@@ -213,6 +214,8 @@ module kg_loop_track
 
   // Host rates
   sample_n_t base_apply;
+  logic [HALF_N_W:0] host_lead_low;
+  logic [HALF_N_W-1:0] host_lead_high;
   logic signed [SAMPLE_N_W-1:0] host_lead;
   logic host_due;
   sample_n_t apply_sample;
@@ -401,12 +404,16 @@ module kg_loop_track
   end
 
   // Host rates due by the next dump take effect with this update
+  // The lead is subtracted in halves and joined a step later, so no carry runs the full 48 bits in one step.
+  assign host_lead = $signed({host_lead_high - HALF_N_W'(host_lead_low[HALF_N_W]), host_lead_low[HALF_N_W-1:0]});
+
   always_ff @(posedge clk) begin
     if (step[3]) begin
       base_apply <= dump.sample + SAMPLE_N_W'(global_cfg.apply_delay);
     end
     if (step[4]) begin
-      host_lead <= $signed(row.host.next_sample - base_apply);
+      host_lead_low  <= {1'b0, row.host.next_sample[HALF_N_W-1:0]} - {1'b0, base_apply[HALF_N_W-1:0]};
+      host_lead_high <= row.host.next_sample[SAMPLE_N_W-1:HALF_N_W] - base_apply[SAMPLE_N_W-1:HALF_N_W];
     end
     if (step[5]) begin
       host_due       <= row.host.next_valid && (host_lead < HOST_WINDOW);
