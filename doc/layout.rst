@@ -162,6 +162,85 @@ step on commit dabf833, missed hold at the fast corner by 2.2 ps on four SRAM wr
        0 failed, 184 s wall), and the output checker found every control output but the write
        last-beat flag known on all 14,655 cycles after reset
 
+Full survey build
+-----------------
+
+``make synth`` synthesizes the full survey build at the slow corner against the 3,055 ps clock, and
+``tools/synth_report.py`` gives the worst slack of each unit from its log. The figures below come
+from one run on commit d3c89f5, with two threads on a loaded machine (about 25 minutes of wall
+time). The clock is met with 46.1 ps to spare and no failing endpoint, with 1,274,300 cells
+(327,634 registers) and 320,664 um\ :sup:`2`. Synthesis's own layout estimate gives 143 ps to
+spare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Unit
+     - Worst slack (ps)
+     - Endpoint
+   * - ``u_mgr``
+     - 46.1
+     - ``s1_move_ahead[47]``, from ``s0_cmd``
+   * - ``u_loop``
+     - 85.5
+     - ``divide_den[39]``, from ``phase``
+   * - ``u_meas``
+     - 172.1
+     - ``remainder[31]``
+   * - ``u_lanes``
+     - 312.7
+     - ``u_nco.state_q``
+   * - ``u_acq``
+     - 365.6
+     - ``u_backend.u_tracker.mean_low[31]``
+   * - ``u_dma``
+     - 443.7
+     - ``g_ring[0].u_ring.level[6]``
+   * - ``u_front``
+     - 1,051.9
+     - ``u_agc.window_high[30]``
+   * - ``u_regs``
+     - 1,128.6
+     - ``u_banks.commit_buf[64]``
+   * - ``u_codegen``
+     - 1,347.9
+     - ``secondary_word[1]``
+   * - ``u_sync``
+     - 1,486.4
+     - ``u_stream.left[11]``
+   * - Top-level ports
+     - 1,578.7
+     - ``m_axi_wdata[18]``
+   * - Core glue
+     - 2,600.9
+     - ``codegen_ready_q``
+
+The run on the commit before these changes (5569b39) met the clock by 7.8 ps. Five groups of
+paths came within 50 ps of the clock there or in a trial run, and four were shortened in the RTL
+without a change of latency or of any result:
+
+* Lane NCO chip offset (+7.8 ps) and carrier products (+40.3 ps). Each rate factor is multiplied
+  in two halves by each lateness nibble, and the phase sums are added in two parts split at the
+  phase, with the carry into the whole cycles and chips added a stage later. The NCO now has
+  313 ps to spare.
+* Loop CORDIC (+31.3 ps). Each 42-bit add is split in halves, and the carry of the lower half picks
+  one of two upper sums.
+* Loop host lead (+33.3 ps). The 48-bit lead is subtracted in halves at step 4 and joined at step
+  5.
+* Lane tap accumulators (+16.5 ps in a trial run, +61.5 ps before). The restart and add flags,
+  which fan out to every tap bit, now pick among finished sums instead of steering the adders.
+
+The channel manager's move check (``s1_move_ahead``, +30.3 ps before, +46.1 ps here) was not
+changed and is the one path left within 50 ps. Its 48-bit subtraction of the current sample from the
+move sample can be split in halves in stage 1, with the checks of stage 2 taken from the halves and
+the borrow. Results of a unit that did not change move by up to 165 ps between runs, as the loop's
+divider operands (``divide_num`` at 219 ps before, ``divide_den`` at 85.5 ps here) show.
+
+The cells grew by about 21,000 (1.7 %) against the earlier run and the registers by 8,800, nearly
+all in the lanes. There the NCO's command registers show 241 bits per slot against 139 before,
+which the few registers added by the changes do not explain. The cause was not traced.
+
 Known limits
 ------------
 
