@@ -98,14 +98,20 @@ module kg_loop_cordic #(
     logic [XY_W-1:0] operand[WAYS];
     logic [XY_W-1:0] sum[WAYS];
 
+    logic signed [XY_W-1:0] x_shift;
+    logic signed [XY_W-1:0] y_shift;
+
     // Order the sums as x down, y down, x up and y up, with a subtrahend inverted
-    assign base = '{x[stage], y[stage], x[stage], y[stage]};
-    assign operand = '{
-            y[stage] >>> stage,
-            ~(x[stage] >>> stage),
-            ~(y[stage] >>> stage),
-            x[stage] >>> stage
-        };
+    assign x_shift    = x[stage] >>> stage;
+    assign y_shift    = y[stage] >>> stage;
+    assign base[0]    = x[stage];
+    assign operand[0] = y_shift;
+    assign base[1]    = y[stage];
+    assign operand[1] = ~x_shift;
+    assign base[2]    = x[stage];
+    assign operand[2] = ~y_shift;
+    assign base[3]    = y[stage];
+    assign operand[3] = x_shift;
 
     // Add in two halves, with both upper sums ready before the lower carry
     // The upper sums are kept apart, or synthesis joins them into one adder behind the lower carry and the
