@@ -167,8 +167,9 @@ Full survey build
 
 ``make synth`` synthesizes the full survey build at the slow corner against the 3,055 ps clock, and
 ``tools/synth_report.py`` gives the worst slack of each unit from its log. The figures below come
-from one run on commit d3c89f5, with two threads on a loaded machine (about 25 minutes of wall
-time). The clock is met with 46.1 ps to spare and no failing endpoint, with 1,274,300 cells
+from a run on commit d3c89f5, with two threads on a loaded machine (about 25 minutes of wall
+time). A run on commit b1e06cd, whose CORDIC differs only in how its operands are written, gave the
+same slack at every endpoint in 18 minutes. The clock is met with 46.1 ps to spare and no failing endpoint, with 1,274,300 cells
 (327,634 registers) and 320,664 um\ :sup:`2`. Synthesis's own layout estimate gives 143 ps to
 spare.
 
@@ -222,14 +223,15 @@ without a change of latency or of any result:
 
 * Lane NCO chip offset (+7.8 ps) and carrier products (+40.3 ps). Each rate factor is multiplied
   in two halves by each lateness nibble, and the phase sums are added in two parts split at the
-  phase, with the carry into the whole cycles and chips added a stage later. The NCO now has
-  313 ps to spare.
-* Loop CORDIC (+31.3 ps). Each 42-bit add is split in halves, and the carry of the lower half picks
-  one of two upper sums.
-* Loop host lead (+33.3 ps). The 48-bit lead is subtracted in halves at step 4 and joined at step
-  5.
-* Lane tap accumulators (+16.5 ps in a trial run, +61.5 ps before). The restart and add flags,
-  which fan out to every tap bit, now pick among finished sums instead of steering the adders.
+  phase, with the carry into the whole cycles and chips added a stage later. These endpoints now
+  have 700 ps (sums) and 1,051 ps (products) to spare, and the NCO as a whole 313 ps.
+* Loop CORDIC (+31.3 ps, now 907 ps). Each 42-bit add is split in halves, and the carry of the
+  lower half picks one of two upper sums.
+* Loop host lead (+33.3 ps, now 1,377 ps). The 48-bit lead is subtracted in halves at step 4 and
+  joined at step 5.
+* Lane tap accumulators (+16.5 ps in a trial run, +61.5 ps before, now 356 ps). The restart and add
+  flags, which fan out to every tap bit, now pick among finished sums instead of steering the
+  adders.
 
 The channel manager's move check (``s1_move_ahead``, +30.3 ps before, +46.1 ps here) was not
 changed and is the one path left within 50 ps. Its 48-bit subtraction of the current sample from the
