@@ -298,9 +298,9 @@ offset  register          access  bits   field      reset      description
 Channel manager
 ~~~~~~~~~~~~~~~
 
-======  =================  ======  =====  ===============  =====  =====================================================================
+======  =================  ======  =====  ===============  =====  =========================================================================
 offset  register           access  bits   field            reset  description
-======  =================  ======  =====  ===============  =====  =====================================================================
+======  =================  ======  =====  ===============  =====  =========================================================================
 0x0280  MGR_ACTIVE_LO      RO      31:0   CHANNELS         0      Active channels 31:0
 0x0284  MGR_ACTIVE_HI      RO      15:0   CHANNELS         0      Active channels 47:32
 0x0288  MGR_REACQ_LO       RO      31:0   CHANNELS         0      Reacquisition pending, channels 31:0
@@ -325,12 +325,13 @@ offset  register           access  bits   field            reset  description
                                    12     REACQUIRE        0
                                    13     STREAM_MODE      0
                                    31:16  CN0_LOCK_MIN     0
-0x02B8  REACQ_SEARCH       RW      3:0    COARSE_BINS      0      Coarse bins, snapshots and power shift of a reacquisition search
+0x02B8  REACQ_SEARCH       RW      3:0    COARSE_BINS      0      Coarse bins, snapshots, power shift and retries of a reacquisition search
                                    6:4    NONCOH_COUNT     0
                                    12:8   POWER_SHIFT      0
+                                   19:16  RETRIES          0
 0x02BC  REACQ_THRESHOLDS   RW      15:0   T1               0      Peak over noise mean, unsigned 8.8
                                    31:16  T2               0      Peak over runner-up, unsigned 8.8
-======  =================  ======  =====  ===============  =====  =====================================================================
+======  =================  ======  =====  ===============  =====  =========================================================================
 
 Measurement epochs
 ~~~~~~~~~~~~~~~~~~

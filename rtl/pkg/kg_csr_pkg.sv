@@ -90,6 +90,7 @@ package kg_csr_pkg;
     logic [3:0]                 coarse_bins;
     logic [2:0]                 noncoh_count;
     logic [4:0]                 power_shift;
+    logic [3:0]                 retries;
     logic [ACQ_THRESHOLD_W-1:0] t1;
     logic [ACQ_THRESHOLD_W-1:0] t2;
   } reacq_cfg_t;

@@ -459,6 +459,7 @@ module kg_regfile
             reacq_cfg.coarse_bins  <= write_merged[3:0];
             reacq_cfg.noncoh_count <= write_merged[6:4];
             reacq_cfg.power_shift  <= write_merged[12:8];
+            reacq_cfg.retries      <= write_merged[19:16];
           end
           ADDR_REACQ_THRESHOLDS: begin
             reacq_cfg.t1 <= write_merged[15:0];

@@ -204,9 +204,10 @@ module kg_regfile_read_mux
             value[31:16] = handoff_cfg.loop_cfg.cn0_lock_min;
           end
           ADDR_REACQ_SEARCH: begin
-            value[3:0]  = reacq_cfg.coarse_bins;
-            value[6:4]  = reacq_cfg.noncoh_count;
-            value[12:8] = reacq_cfg.power_shift;
+            value[3:0]   = reacq_cfg.coarse_bins;
+            value[6:4]   = reacq_cfg.noncoh_count;
+            value[12:8]  = reacq_cfg.power_shift;
+            value[19:16] = reacq_cfg.retries;
           end
           ADDR_REACQ_THRESHOLDS: value = {reacq_cfg.t2, reacq_cfg.t1};
 

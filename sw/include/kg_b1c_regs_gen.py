@@ -222,7 +222,8 @@ MGR = Block("Channel manager", 0x0280, [
         f("COARSE_BINS", 3, 0, "csr.reacq_cfg.coarse_bins"),
         f("NONCOH_COUNT", 6, 4, "csr.reacq_cfg.noncoh_count"),
         f("POWER_SHIFT", 12, 8, "csr.reacq_cfg.power_shift"),
-    ], "Coarse bins, snapshots and power shift of a reacquisition search"),
+        f("RETRIES", 19, 16, "csr.reacq_cfg.retries"),
+    ], "Coarse bins, snapshots, power shift and retries of a reacquisition search"),
     Reg("REACQ_THRESHOLDS", 0x3C, RW, [
         f("T1", 15, 0, "csr.reacq_cfg.t1", desc="Peak over noise mean, unsigned 8.8"),
         f("T2", 31, 16, "csr.reacq_cfg.t2", desc="Peak over runner-up, unsigned 8.8"),

@@ -717,7 +717,7 @@ module tb_mgr;
     int first_seen;
     int waiting;
     $display("%s: starting %0d channels with reacquisition set", name, NUM_CHANNELS);
-    reacq_cfg <= '{coarse_bins: 4'd3, noncoh_count: 3'd2, power_shift: 5'd4, t1: 16'h0300, t2: 16'h0180};
+    reacq_cfg <= '{coarse_bins: 4'd3, noncoh_count: 3'd2, power_shift: 5'd4, retries: 4'd0, t1: 16'h0300, t2: 16'h0180};
     engine_ready <= 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       // Channel 0 is searched first, on the antenna that the idle engine has been capturing
@@ -847,7 +847,7 @@ module tb_mgr;
     sample_n_t first_take;
     bit full;
     $display("%s: two host jobs back to back, the second waiting for two snapshots", name);
-    reacq_cfg <= '{coarse_bins: 4'd1, noncoh_count: 3'd1, power_shift: 5'd2, t1: 16'h0300, t2: 16'h0180};
+    reacq_cfg <= '{coarse_bins: 4'd1, noncoh_count: 3'd1, power_shift: 5'd2, retries: 4'd0, t1: 16'h0300, t2: 16'h0180};
     engine_ready <= 1'b0;
     host_start(0, 1'b1, generation, 0);
     job = random_job();
@@ -1005,7 +1005,7 @@ module tb_mgr;
     acq_results.valid = 1'b0;
     acq_results.data = '0;
     handoff_cfg = '0;
-    reacq_cfg = '{coarse_bins: 4'd3, noncoh_count: 3'd1, power_shift: 5'd2, t1: 16'h0300, t2: 16'h0180};
+    reacq_cfg = '{coarse_bins: 4'd3, noncoh_count: 3'd1, power_shift: 5'd2, retries: 4'd0, t1: 16'h0300, t2: 16'h0180};
     do_reset();
     clear_seen();
     case (name)

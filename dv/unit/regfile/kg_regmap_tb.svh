@@ -191,7 +191,7 @@ function automatic map_entry_t map_entry(int k);
     57: e = '{"HANDOFF_LOOP_CFG2", 16'h02AC, ACC_RW, 32'hFFFFFFFF, (1), 0, 0, 1};
     58: e = '{"HANDOFF_LOOP_CFG3", 16'h02B0, ACC_RW, 32'h0000FFFF, (1), 0, 0, 1};
     59: e = '{"HANDOFF_LOCK_CFG", 16'h02B4, ACC_RW, 32'hFFFF3FFF, (1), 0, 0, 1};
-    60: e = '{"REACQ_SEARCH", 16'h02B8, ACC_RW, 32'h00001F7F, (1), 0, 0, 1};
+    60: e = '{"REACQ_SEARCH", 16'h02B8, ACC_RW, 32'h000F1F7F, (1), 0, 0, 1};
     61: e = '{"REACQ_THRESHOLDS", 16'h02BC, ACC_RW, 32'hFFFFFFFF, (1), 0, 0, 1};
     62: e = '{"MEAS_CTRL", 16'h0300, ACC_RW, 32'h00000001, (1), 0, 0, 1};
     63: e = '{"MEAS_START_LO", 16'h0304, ACC_RW, 32'hFFFFFFFF, (1), 0, 0, 1};
@@ -698,6 +698,7 @@ function automatic logic [31:0] map_config(int k);
       v[3:0] = 4'(csr.reacq_cfg.coarse_bins);
       v[6:4] = 3'(csr.reacq_cfg.noncoh_count);
       v[12:8] = 5'(csr.reacq_cfg.power_shift);
+      v[19:16] = 4'(csr.reacq_cfg.retries);
     end
     61: begin
       v[15:0] = 16'(csr.reacq_cfg.t1);
