@@ -62,6 +62,10 @@ Ports
      - out
      - logic
      - One-cycle pulse when a result is pushed
+   * - ``banks``
+     - out
+     - ``acq_banks_t``
+     - The frozen window and the capture, for the channel manager (see Bank report)
 
 Jobs
 ----
@@ -237,6 +241,29 @@ bank holds N snapshots of its antenna. A job with ``new_snapshot`` set waits whe
 bank does not yet hold N snapshots, and a capture takes 3.27 M cycles per snapshot (40,920 samples at 80 cycles). The
 control keeps the hint's antenna in the capturing bank between jobs, so a channel manager that
 gives the hint early finds the capture ready.
+
+Bank report
+~~~~~~~~~~~
+
+The control reports both banks to the channel manager on ``banks`` (``acq_banks_t``), one cycle
+after the bank state changes. A bank changes role only at a freeze, which happens only while the
+control resolves a job it has taken, so the frozen fields never change while the engine is ready
+for a job.
+
+=====================  =====================================================================
+field                  value
+=====================  =====================================================================
+``frozen_valid``       a bank has been frozen since reset
+``frozen_antenna``     the frozen bank's antenna
+``frozen_snapshots``   whole snapshots in the frozen bank, 0 to 4
+``frozen_last_n0``     n0 of the frozen bank's newest snapshot, the sample number of its
+                       last write less (40,920 + 2) x ``DECIMATION``
+``capture_antenna``    the capturing bank's antenna
+``capture_snapshots``  whole snapshots in the capturing bank, 0 to 4
+=====================  =====================================================================
+
+A job of N snapshots on the frozen bank gets n0 = ``frozen_last_n0`` - (N - 1) x 40,920 x
+``DECIMATION``, the value its result carries.
 
 Windows
 ~~~~~~~

@@ -29,6 +29,7 @@ port                   direction  description
 ``loss_events``        in         loss of lock (``loss_event_t``), always accepted
 ``acq_jobs``           out        jobs to the acquisition engine (``acq_job_t``)
 ``acq_hint``           out        antenna of the next job (``acq_hint_t``)
+``acq_banks``          in         frozen window and capture of the acquisition engine (``acq_banks_t``)
 ``acq_results``        in         search results (``acq_result_t``)
 ``handoff_cfg``        in         spacings and loop settings of a channel started by a handoff
 ``reacq_cfg``          in         coarse bins, snapshots, power shift and thresholds of a
@@ -48,12 +49,13 @@ Channel state
 -------------
 
 Each channel has an 8-bit generation, an active bit, an allocated bit, its antenna, its reacquire
-setting, and three request bits: reacquisition pending, reacquisition searching and release
-pending. All of them reset to zero, so every channel starts free and stopped with generation 0. A
-channel is free when it is not allocated. START allocates the channel and makes it active, STOP
-makes it inactive but keeps it allocated, and RELEASE makes it inactive and free. Every START, STOP
-and RELEASE raises the generation and clears the three request bits. The lowest free channel is
-found by a priority encoder over the free bitmap.
+setting, four request bits (reacquisition pending, reacquisition searching, wait for a new capture
+and release pending) and a 4-bit retry count. All of them reset to zero, so every channel starts
+free and stopped with generation 0. A channel is free when it is not allocated. START allocates
+the channel and makes it active, STOP makes it inactive but keeps it allocated, and RELEASE makes
+it inactive and free. Every START, STOP and RELEASE raises the generation and clears the request
+bits and the retry count. The lowest free channel is found by a priority encoder over the free
+bitmap.
 
 Host commands
 -------------
@@ -189,7 +191,8 @@ Reacquisition). ``status.job_level`` gives the jobs in the queue.
 
 ``acq_hint`` gives the antenna of the job the engine will take next, so that its idle bank captures
 that antenna. In order of precedence it is the antenna of the job on ``acq_jobs``, of a
-reacquisition job being built, of the next reacquisition channel, and of the queue's head.
+reacquisition job being built, of the next reacquisition channel (see Reacquisition), and of the
+queue's head.
 ``acq_hint.valid`` is low when no job waits.
 
 Handoff from a search result
@@ -227,52 +230,144 @@ Reacquisition
 -------------
 
 A current loss event for a channel with the reacquire bit sets that channel's pending bit and
-stores the event's ``epoch_sample`` and ``carr_rate``. A channel without the reacquire bit is
-released instead, as if the host had sent RELEASE, with an event ``RELEASED``. Loss events are
-stale, and dropped, when their generation differs from the channel's, when the channel is
-inactive, or when a decision changes the channel's generation in the same cycle.
+stores the event's ``epoch_sample`` (E, the last code epoch before the loss) and ``carr_rate``. A
+channel without the reacquire bit is released instead, as if the host had sent RELEASE, with an
+event ``RELEASED``. Loss events are stale, and dropped, when their generation differs from the
+channel's, when the channel is inactive, or when a decision changes the channel's generation in the
+same cycle. A channel counts as lost before a window when E is below the window's n0.
 
-The pending bits are served round-robin, starting after the channel served last, in a cycle in
-which the engine is ready and no other job is offered. The chosen channel's bit moves from pending
-to searching, and its search job is built from a prediction of its code phase. The handoff
-pipeline carries chip 0 at the stored epoch sample forward to n + 8 with the channel's
-carrier-aided code rate. A window frozen when the engine takes the job starts at that phase, less a
-few hundredths of a chip of code Doppler over its snapshots, because a snapshot lasts one nominal
-code period. The job then searches three code blocks centred on the block of the predicted phase
-(modulo the build's block count).
+Channels that lose lock together share one capture. Every channel lost before the frozen window
+is searched narrowly on that window, and only a channel lost after it waits for the next capture.
+The engine reports both banks on ``acq_banks`` (``acq_banks_t``, see Bank report in the
+acquisition engine's specification): whether a bank is frozen, its antenna, the whole snapshots it
+holds and ``last_n0``, the n0 of its newest snapshot, and the antenna and whole snapshots of the
+capturing bank. A search of N snapshots on the frozen window has
 
-A reacquisition job asks for a new snapshot. The engine freezes a window that ends when it takes
-the job if its capturing bank already holds the job's snapshots of the job's antenna, and otherwise
-it waits and freezes the window when that capture completes. The prediction is made for the take,
-so the manager asks for the narrow search only when it knows the capture to be complete. It keeps a
-capture start, which is the sample of the engine's last take, moved on to the end of that job's own
-capture when the job found its capture short, and to the sample of a later change of the hinted
-antenna. The estimate is never earlier than the engine's own start. The search is narrow when the
-capture start is at least N x 409,200 samples (survey) or N x 163,680 samples (lite) plus 4,096
-samples old, N being the snapshot count of ``reacq_cfg``, and when the hinted antenna is the
-channel's. Every other reacquisition, and one whose epoch is more than 2^24 samples old, searches
-every code block. Its centre Doppler is round(carr_rate x (fs / 62.5) / 2^32) fine bins. It takes
-coarse bins, noncoherent count, power shift and thresholds from ``reacq_cfg``, asks for a new
-snapshot and a handoff, and carries ``reacq`` = 1, the channel and the channel's generation. Its tag is the
-channel number.
+    n0(N) = last_n0 - (N - 1) x 40,920 x DECIMATION
 
-A reacquisition never searches the frozen bank. Its window ended at the engine's previous take,
-which may come before the loss, so it can show a satellite that is no longer received, and the
-manager does not know its n0. Because every reacquisition needs N snapshots captured after the
-previous freeze, searches that follow each other are at least N x 10 ms apart, and only the first
-after an idle engine finds its capture complete. Each later one waits for its capture in the engine
-and then searches every code block. A full search takes 40 x B x N passes of 40,920 cycles (5.0 ms
-for B = N = 1 coarse bins and snapshots) and a narrow one 3 x B x N passes (0.38 ms). So when k
-channels are lost at once, their searches end about max(N x 10 ms, 5 x B x N ms) apart, and each
-result after the first comes 4.6 x B x N ms later than a narrow search would give it.
+where N is ``reacq_cfg.noncoh_count`` limited to 1 to 4 as the engine limits it.
+
+Choosing the window
+~~~~~~~~~~~~~~~~~~~
+
+Each channel also has a wait bit, which is set when the channel needs a window newer than the
+frozen one, and which every change of the reported window clears for all channels. A pending
+channel is eligible when its wait bit is clear, or when the capture is complete for its antenna
+(defined below). The eligible channels are served round-robin, starting after the channel served
+last, in a cycle in which the engine is ready and no other job is offered. The served channel's
+pending bit moves to searching, its loss data is read, and one of three things follows.
+
+==================================================  ===============================================
+condition, in order                                 outcome
+==================================================  ===============================================
+reuse: the wait bit is clear, the frozen window     reuse job, ``new_snapshot`` = 0, code blocks
+is valid, its antenna is the channel's, it holds    predicted for n0(N)
+at least N snapshots and E < n0(N)
+the capture is complete for the channel's antenna   new-snapshot job, code blocks predicted for
+                                                    the take
+otherwise                                           no job, the channel goes back to pending with
+                                                    its wait bit set
+==================================================  ===============================================
+
+A channel sent back waits in the manager until the capture is complete, so a new-snapshot
+reacquisition is never taken by an engine that would then wait for its capture. The antenna hint
+names the next eligible channel, or while none is eligible the lowest waiting one, so that the
+capturing bank fills with the antenna that is needed. Host jobs stay in the queue while any
+channel is pending or being predicted.
+
+The capture is complete for an antenna when the engine reports that its capturing bank holds at
+least N snapshots of that antenna. A capture only grows while the engine is idle and the hint
+names its antenna, so a capture complete when the channel is served is still complete when the
+engine takes the job, and the engine freezes the window that ends at the take. That window lies
+wholly after the previous freeze, so it starts after every window searched before.
+
+Prediction and code blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The handoff pipeline carries chip 0 at E forward with the channel's carrier-aided code rate to the
+prediction sample P, which is n0(N) for a reuse job and n + 8 for a new-snapshot job, n being the
+sample when the prediction enters the pipeline. A new-snapshot window frozen at the take starts at
+the phase predicted for n + 8, less a few hundredths of a chip of code Doppler over its snapshots,
+because a snapshot lasts one nominal code period. The age of the loss is P - E.
+
+The searched code blocks are centred on the block of the predicted phase (modulo the build's block
+count) and widen with the age as the code uncertainty requires. The uncertainty is taken as 1 chip
+at the loss plus the code drift of a carrier error as wide as the widest narrow search spans (5.5 kHz
+for 11 coarse bins of 1 kHz, which is 3.6 chips per second at 1,540 carrier cycles per chip). Up
+to the age at which the handoff arithmetic's range ends, that is below 2.5 chips in survey and 4.7
+chips in lite, and a block spans 256 chips in both builds (32 in the layout build). One block on
+each side therefore covers it, and the rule has two steps.
+
+========================================  ============================================
+age P - E, in samples                     code blocks searched
+========================================  ============================================
+below 2^24 (0.41 s survey, 1.02 s lite)   3, the predicted block and one on each side
+2^24 and above                            every block (40 in survey and lite)
+========================================  ============================================
+
+The centre Doppler is round(carr_rate x (fs / 62.5) / 2^32) fine bins. The job takes coarse bins,
+noncoherent count, power shift and thresholds from ``reacq_cfg``, asks for a handoff, and carries
+``reacq`` = 1, the channel and the channel's generation. Its tag is the channel number.
+
+Keeping the window of a reuse job
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A reuse job carries the window it was predicted for (n0(N) and antenna) beside it up to the job
+port. The engine freezes only while it resolves a job it has taken, and between the service of a
+channel and the take of its job no other job is offered, so the reported window normally cannot
+change in that time. If it does change while the reuse job waits on ``acq_jobs`` (or before it gets
+there), the job is offered no further in that form. It becomes a full search with a new snapshot:
+``new_snapshot`` = 1 and every code block, with the same Doppler, channel and generation. The
+bound checker asserts that a reuse job is only taken while the reported window is the one it was
+predicted for (``a_reuse_window``).
+
+Results and retries
+~~~~~~~~~~~~~~~~~~~
 
 When the result comes back with the generation still current and the channel still searching, a
-pass restarts the channel through the handoff above, and a fail releases it with an event
-``RELEASED``. Otherwise the result is stale and only reported. STOP, RELEASE and any other change
-of generation clear both bits, so a channel stopped while its request waits is never searched, and
-a channel stopped while its search runs is never restarted. Because each request is one bit per
-channel, loss of lock on every channel at once loses no request, and every channel is searched and
-then restarted or released.
+pass restarts the channel through the handoff above. A fail retries while the channel has used
+fewer than ``reacq_cfg.retries`` retries since its loss: the retry count goes up by one, the
+channel goes back to pending, and its wait bit is set when the failed window's n0 is not below the
+reported n0(N), that is when the failed window is still the frozen one. The retry therefore
+searches a window that starts after the failed one's. A fail with every retry used releases the
+channel with an event ``RELEASED``, so with ``retries`` = 0 the first fail releases it. Every result
+goes to the event queue as a ``RESULT`` event. A result whose generation is not current, or whose
+channel is not searching, is stale and only reported.
+
+STOP, RELEASE and any other change of generation clear the pending, searching and wait bits and
+the retry count, so a channel stopped while its request waits is never searched, a channel stopped
+while its search runs (or while its reuse job waits for the engine) is never restarted or retried,
+and its result is stale. A new loss also clears the retry count. Because each request is one bit
+per channel, loss of lock on every channel at once loses no request, and every channel is searched
+and then restarted, retried or released.
+
+Recovery time after a common outage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let k channels of one antenna lose lock together and the signals return at sample R, with no host
+job in the engine or queue and no other channel pending. A pass is 40,920 cycles (125 us), a
+snapshot captures in 80 passes, and a search of 2m + 1 blocks takes s = (2m + 1) x B x N passes,
+where m is 1 or, past the age limit above, the search covers all 40 blocks (s = 40 x B x N). Then
+
+* a waiting channel becomes eligible at most 80 x N + 2 passes after the previous freeze (the
+  capture, and up to 2 passes in which the array still reads the bank that starts capturing), and the
+  eligible channels ahead of it in the round-robin take at most (k - 1) x s passes, so successive
+  windows are frozen at most 80 x N + 2 + (k - 1) x s passes apart,
+* the first window that starts at or after R is frozen at most 80 x N passes (its own length) plus
+  one such interval after R,
+* every channel is then eligible to reuse that window or a later one, and the k searches are
+  issued back to back, and a result leaves the engine at most 2 passes after its last pass is
+  issued.
+
+The last restart therefore comes at most
+
+    T = 160 x N + (2k - 1) x s + 4 passes
+
+after R, plus the handoff of under 10 us. With s = 3 x B x N this is 160 x N + 3 x B x N x (2k - 1)
++ 4 passes, for example 233 passes (29 ms) for k = 12 and B = N = 1, and 1,170 passes (146 ms) for
+k = 24, B = 3 and N = 2. The bound holds when every channel still has a retry left. A channel is
+searched on at most (R - E) / (80 x N passes) + 2 windows that start before R, because windows
+are frozen at least 80 x N passes apart, so the retry count must cover that many failures.
 
 Events
 ------
@@ -339,12 +434,19 @@ test                    what it checks
 ``mgr_handoff_burst``   eight results for the channels of one lane, none late, 49 samples apart
                         in survey and 21 in lite
 ``mgr_reacq_all``       every channel loses lock at once, every channel searched once and
-                        restarted or released, the prediction inside the searched blocks, narrow
-                        searches only with a fresh window, events queued or counted as dropped
+                        restarted or released, the prediction inside the searched blocks, events
+                        queued or counted as dropped
 ``mgr_reacq_stop``      stop and release while the request waits and while the search runs,
                         stale results dropped
-``mgr_reacq_capture``   a reacquisition after a host job that waited for two snapshots searches
-                        every block until the capture after that job's freeze is complete
+``mgr_reacq_capture``   a reacquisition after a host job that waited for two snapshots waits in
+                        the manager until the capture after that job's freeze is complete
+``mgr_reacq_share``     channels lost before the frozen window get reuse jobs with narrow blocks
+                        for its n0, a channel lost after it (also in the middle of a capture)
+                        waits for the next capture, the window changed before the take of a reuse
+                        job, the two-step widening at ages on both sides of 2^24
+``mgr_reacq_retry``     retries up to the count on windows that start after the failed one's,
+                        release after the last fail, a stop while a reuse job is queued, a
+                        generation change between the freeze and the result
 ``mgr_reset``           reset with commands, jobs and a reacquisition in flight, ports low in
                         reset and in the first cycle after it, a command and a push held over
                         that cycle
@@ -355,7 +457,8 @@ The manager alone was synthesized for the survey build at the slow corner, and i
 start of a waiting job, and neither change has been synthesized since. The structural check finds
 no latch, loop, undriven or multiply driven net and no read past the end of an array in the manager
 or the register file, in either build. The unit tests do not cover a real acquisition engine. The
-engine model of ``mgr_reacq_all`` takes each job at once and searches a window that starts when it
-takes the job, so the narrow search is checked only for that case, and the rule that chooses
-between a narrow and a full search is checked against the spacing of the jobs. The top-level tests
-``top_reacq`` and ``top_reacq_stop`` run the manager with the real engine.
+testbench's engine model keeps two banks, freezes the capturing bank at the take of a job that
+does not reuse the frozen one, and reports both banks as the engine does, so the choice of window
+and the predicted blocks are checked against the bank model. The recovery bound above is derived,
+not measured in the unit tests. The top-level tests ``top_reacq`` and ``top_reacq_stop`` run the
+manager with the real engine.
