@@ -31,7 +31,8 @@ module kg_acq_ctrl
     input  logic                                              frozen_valid,
     input  logic               [          1:0][ANTENNA_W-1:0] bank_antenna,
     input  logic               [          1:0][   RING_W-1:0] bank_count,
-    input  sample_n_t          [          1:0]                bank_last_n
+    input  sample_n_t          [          1:0]                bank_last_n,
+    output acq_banks_t                                        banks
 );
 
   localparam int JOBS_IN_FLIGHT = 2;
@@ -377,6 +378,32 @@ module kg_acq_ctrl
   end
 
   assign results.valid = result_valid;
+
+  // Whole snapshots held by a bank
+  function automatic logic [2:0] snapshots_held(input logic [RING_W-1:0] count);
+    logic [2:0] held;
+    held = '0;
+    for (int snapshots = 1; snapshots <= ACQ_SNAPSHOTS_PER_BANK; snapshots++) begin
+      if (count >= RING_W'(snapshots * SNAPSHOT_SAMPLES)) held = 3'(snapshots);
+    end
+    return held;
+  endfunction
+
+  // Report the frozen window and the capture
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      banks <= '0;
+    end else begin
+      banks.frozen_valid <= frozen_valid;
+      banks.frozen_antenna <= bank_antenna[!capture_bank];
+      banks.frozen_snapshots <= snapshots_held(bank_count[!capture_bank]);
+      banks.frozen_last_n0 <= bank_last_n[!capture_bank] - window_age(
+          SNAP_IDX_W'(ACQ_SNAPSHOTS_PER_BANK - 1)
+      );
+      banks.capture_antenna <= bank_antenna[capture_bank];
+      banks.capture_snapshots <= snapshots_held(bank_count[capture_bank]);
+    end
+  end
 
   // Count cycles, passes and jobs
   logic [       31:0] accum_cycles;

@@ -15,7 +15,8 @@ module kg_acq_engine
            kg_stream_if.source  results,
     input  acq_cfg_t            cfg,
     output acq_status_t         status,
-    output logic                done_event
+    output logic                done_event,
+    output acq_banks_t          banks
 );
 
   localparam int RING_W = $clog2(ACQ_SNAPSHOTS_PER_BANK * ACQ_SNAPSHOT_SAMPLES + 1);
@@ -81,7 +82,8 @@ module kg_acq_engine
       .frozen_valid   (frozen_valid),
       .bank_antenna   (bank_antenna),
       .bank_count     (bank_count),
-      .bank_last_n    (bank_last_n)
+      .bank_last_n    (bank_last_n),
+      .banks          (banks)
   );
 
   // Search array

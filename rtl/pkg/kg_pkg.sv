@@ -354,6 +354,16 @@ package kg_pkg;
     logic [ANTENNA_W-1:0] antenna;
   } acq_hint_t;
 
+  // Frozen window and capture of the acquisition engine
+  typedef struct packed {
+    logic                 frozen_valid;
+    logic [ANTENNA_W-1:0] frozen_antenna;
+    logic [2:0]           frozen_snapshots;
+    sample_n_t            frozen_last_n0;
+    logic [ANTENNA_W-1:0] capture_antenna;
+    logic [2:0]           capture_snapshots;
+  } acq_banks_t;
+
   // Channel-manager events to the host result queue
   typedef enum logic [2:0] {
     MGR_EVENT_RESULT     = 3'd0,

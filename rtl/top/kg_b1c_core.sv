@@ -94,6 +94,7 @@ module kg_b1c_core
   logic                 sync_event;
   logic                 mgr_event;
   acq_hint_t            acq_hint;
+  acq_banks_t           acq_banks;
   logic                 codegen_ready_q;
 
   // Sample front end
@@ -181,7 +182,8 @@ module kg_b1c_core
       .results   (acq_results.source),
       .cfg       (csr.acq_cfg),
       .status    (csr.acq_status),
-      .done_event(acq_done_event)
+      .done_event(acq_done_event),
+      .banks     (acq_banks)
   );
 
   // Channel manager

@@ -45,6 +45,7 @@ module tb_acq;
   acq_cfg_t cfg;
   acq_status_t status;
   logic done_event;
+  acq_banks_t banks;
   logic codegen_ready;
 
   kg_codegen #(
@@ -68,7 +69,8 @@ module tb_acq;
       .results   (results.source),
       .cfg       (cfg),
       .status    (status),
-      .done_event(done_event)
+      .done_event(done_event),
+      .banks     (banks)
   );
 
   assign lane_rd.req = '0;

@@ -65,6 +65,7 @@ module tb_acq_ctl;
   sample_n_t   [          1:0]                bank_last_n;
   logic        [          1:0]                buf_free;
   logic                                       accumulating;
+  acq_banks_t                                 banks;
 
   kg_acq_snapshot #(
       .SNAPSHOT_SAMPLES(SNAPSHOT_SAMPLES)
@@ -108,7 +109,8 @@ module tb_acq_ctl;
       .frozen_valid   (frozen_valid),
       .bank_antenna   (bank_antenna),
       .bank_count     (bank_count),
-      .bank_last_n    (bank_last_n)
+      .bank_last_n    (bank_last_n),
+      .banks          (banks)
   );
 
   tb_acq_array_model #(
@@ -259,6 +261,7 @@ module tb_acq_ctl;
   int          results_seen = 0;
   int          done_events = 0;
   int          passes_checked = 0;
+  int          bank_reports = 0;
 
   // Counter model
   longint      model_accum = 0;
@@ -367,6 +370,7 @@ module tb_acq_ctl;
           check(got.bank == 1'(job_bank), $sformatf(
                 "job %0d: bank %0d, expected %0d", record.job.tag, got.bank, job_bank));
           expect_result(record, job_bank);
+          check_bank_report(job_bank);
         end
         want.bank = 1'(job_bank);
         check(
@@ -395,6 +399,29 @@ module tb_acq_ctl;
       end
     end
   end
+
+  // The frozen bank as reported to the channel manager
+  function automatic void check_bank_report(int bank);
+    int held;
+    sample_n_t last_n0;
+    held = model_bank_count[bank] / SNAPSHOT_SAMPLES;
+    if (held > ACQ_SNAPSHOTS_PER_BANK) held = ACQ_SNAPSHOTS_PER_BANK;
+    last_n0 = window_first_n(bank, ACQ_SNAPSHOTS_PER_BANK - 1) - sample_n_t'(3 * DECIMATION);
+    bank_reports++;
+    check(
+        banks.frozen_valid && int'(banks.frozen_antenna) == model_bank_antenna[bank] &&
+              int'(banks.frozen_snapshots) == held && banks.frozen_last_n0 == last_n0,
+        $sformatf(
+        "bank report: valid %0d antenna %0d snapshots %0d last n0 %0d, expected antenna %0d snapshots %0d last n0 %0d",
+        banks.frozen_valid,
+        banks.frozen_antenna,
+        banks.frozen_snapshots,
+        banks.frozen_last_n0,
+        model_bank_antenna[bank],
+        held,
+        last_n0
+        ));
+  endfunction
 
   function automatic void expect_result(job_record_t record, int bank);
     acq_result_t result;
@@ -808,7 +835,9 @@ module tb_acq_ctl;
     check(u_array.stream_errors == 0, $sformatf(
           "%0d gaps in snapshot streams", u_array.stream_errors));
     check(expected_results.size() == 0, $sformatf("%0d results missing", expected_results.size()));
-    $display("%s: %0d passes read and checked", test_name, passes_checked);
+    check(bank_reports > 0, "no bank report checked");
+    $display("%s: %0d passes read and checked, %0d bank reports checked", test_name,
+             passes_checked, bank_reports);
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);
     $finish;
   end
