@@ -25,6 +25,7 @@ module kg_chan_mgr_formal
     input acq_result_t  acq_result,
     input handoff_cfg_t handoff_cfg,
     input reacq_cfg_t   reacq_cfg,
+    input acq_banks_t   acq_banks,
     input logic         event_pop
 );
 
@@ -73,6 +74,7 @@ module kg_chan_mgr_formal
       .loss_events      (loss_events),
       .acq_jobs         (acq_jobs),
       .acq_hint         (acq_hint),
+      .acq_banks        (acq_banks),
       .acq_results      (acq_results),
       .handoff_cfg      (handoff_cfg),
       .reacq_cfg        (reacq_cfg),
@@ -114,7 +116,8 @@ module kg_chan_mgr_formal
 
   // Check channel ownership
   // A channel waits for a search, is searched or waits for release, never two at once, and
-  // only while it is active, so no host start or search job can take it.
+  // only while it is active, so no host start or search job can take it. Its wait for a new
+  // capture is kept only while its search is pending.
   always_comb begin
     if (started && rst_n) begin
       a_active_allocated : assert ((u_mgr.active & ~u_mgr.allocated) == '0);
@@ -126,13 +129,14 @@ module kg_chan_mgr_formal
       a_pending_disjoint : assert ((u_mgr.reacq_pending & u_mgr.release_pending) == '0);
       a_search_disjoint : assert ((u_mgr.reacq_pending & u_mgr.reacq_search) == '0);
       a_search_release : assert ((u_mgr.reacq_search & u_mgr.release_pending) == '0);
+      a_wait_pending : assert ((u_mgr.reacq_wait & ~u_mgr.reacq_pending) == '0);
     end
   end
 
-  // Count the picks of other channels while a channel waits for its search
+  // Count the picks of other channels while a channel can be served
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
     always_ff @(posedge clk) begin
-      if (!rst_n || !u_mgr.reacq_pending[channel]) begin
+      if (!rst_n || !u_mgr.reacq_eligible[channel]) begin
         wait_picks[channel] <= '0;
       end else if (u_mgr.reacq_pick && int'(u_mgr.reacq_channel) != channel) begin
         wait_picks[channel] <= wait_picks[channel] + 1'b1;

@@ -41,7 +41,28 @@ bind kg_chan_mgr kg_mgr_chk #(
     .decide_new_gen   (decide_new_gen),
     .decide_channel   (decide_channel),
     .reacq_pick       (reacq_pick),
-    .reacq_channel    (reacq_channel)
+    .reacq_channel    (reacq_channel),
+    .reacq_eligible   (reacq_eligible),
+    .reacq_wait       (reacq_wait),
+    .retry_count      (retry_count),
+    .retries          (reacq_cfg.retries),
+    .predict_bounce   (predict_bounce),
+    .search_done      (search_done),
+    .search_channel   (search_channel),
+    .result_release   (result_release),
+    .window_changed   (window_changed)
+);
+
+bind kg_mgr_jobs kg_mgr_jobs_chk u_jobs_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .job_valid  (acq_jobs.valid),
+    .job_ready  (acq_jobs.ready),
+    .job_data   (acq_jobs.data),
+    .window_kept(window_kept),
+    .out_reuse  (out_reuse),
+    .out_free   (out_free),
+    .rebuild    (rebuild)
 );
 
 bind kg_timing kg_mgr_timing_chk u_timing_chk (

@@ -1,3 +1,4 @@
 rtl/chk/kg_mgr_chk.sv
+rtl/chk/kg_mgr_jobs_chk.sv
 rtl/chk/kg_mgr_timing_chk.sv
 rtl/chk/kg_mgr_bind.sv

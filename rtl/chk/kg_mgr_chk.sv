@@ -7,45 +7,54 @@ module kg_mgr_chk
     parameter int MAX_IN_FLIGHT = 4,
     localparam int LEVEL_W = $clog2(MAX_IN_FLIGHT + 1)
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         host_valid,
-    input logic                         host_ready,
-    input logic                         lane_valid,
-    input logic                         lane_ready,
-    input gen_t                         lane_gen,
-    input sample_n_t                    lane_apply_sample,
-    input lane_cmd_t                    lane_payload,
-    input logic                         loop_valid,
-    input logic                         loop_ready,
-    input loop_cmd_t                    loop_data,
-    input logic                         loss_ready,
-    input logic      [     LEVEL_W-1:0] pipe_count,
-    input logic                         s1_valid,
-    input logic                         side_push_ready,
-    input logic                         side_pop_valid,
-    input logic                         handoff_out_valid,
-    input logic                         lane_push,
-    input logic                         lane_push_ready,
-    input logic                         loop_push,
-    input logic                         loop_push_ready,
-    input logic      [NUM_CHANNELS-1:0] active,
-    input logic      [NUM_CHANNELS-1:0] allocated,
-    input logic      [NUM_CHANNELS-1:0] reacq_pending,
-    input logic      [NUM_CHANNELS-1:0] reacq_search,
-    input logic      [NUM_CHANNELS-1:0] release_pending,
-    input sample_n_t                    sample_n,
-    input logic                         job_valid,
-    input logic                         job_ready,
-    input acq_job_t                     job_data,
-    input logic                         host_job_ready,
-    input logic                         result_ready,
-    input logic                         loss_current,
-    input channel_t                     loss_channel,
-    input logic                         decide_new_gen,
-    input channel_t                     decide_channel,
-    input logic                         reacq_pick,
-    input channel_t                     reacq_channel
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              host_valid,
+    input logic                              host_ready,
+    input logic                              lane_valid,
+    input logic                              lane_ready,
+    input gen_t                              lane_gen,
+    input sample_n_t                         lane_apply_sample,
+    input lane_cmd_t                         lane_payload,
+    input logic                              loop_valid,
+    input logic                              loop_ready,
+    input loop_cmd_t                         loop_data,
+    input logic                              loss_ready,
+    input logic      [     LEVEL_W-1:0]      pipe_count,
+    input logic                              s1_valid,
+    input logic                              side_push_ready,
+    input logic                              side_pop_valid,
+    input logic                              handoff_out_valid,
+    input logic                              lane_push,
+    input logic                              lane_push_ready,
+    input logic                              loop_push,
+    input logic                              loop_push_ready,
+    input logic      [NUM_CHANNELS-1:0]      active,
+    input logic      [NUM_CHANNELS-1:0]      allocated,
+    input logic      [NUM_CHANNELS-1:0]      reacq_pending,
+    input logic      [NUM_CHANNELS-1:0]      reacq_search,
+    input logic      [NUM_CHANNELS-1:0]      release_pending,
+    input sample_n_t                         sample_n,
+    input logic                              job_valid,
+    input logic                              job_ready,
+    input acq_job_t                          job_data,
+    input logic                              host_job_ready,
+    input logic                              result_ready,
+    input logic                              loss_current,
+    input channel_t                          loss_channel,
+    input logic                              decide_new_gen,
+    input channel_t                          decide_channel,
+    input logic                              reacq_pick,
+    input channel_t                          reacq_channel,
+    input logic      [NUM_CHANNELS-1:0]      reacq_eligible,
+    input logic      [NUM_CHANNELS-1:0]      reacq_wait,
+    input logic      [NUM_CHANNELS-1:0][3:0] retry_count,
+    input logic      [             3:0]      retries,
+    input logic                              predict_bounce,
+    input logic                              search_done,
+    input channel_t                          search_channel,
+    input logic                              result_release,
+    input logic                              window_changed
 );
 
   localparam int WAIT_W = $clog2(NUM_CHANNELS + 1);
@@ -146,10 +155,14 @@ module kg_mgr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       loss_current && int'(loss_channel) < NUM_CHANNELS |-> !lost[loss_channel]);
 
-  // Serve a waiting reacquisition before any other channel is picked twice
+  // Wait for a new capture only while pending
+  a_wait_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (reacq_wait & ~reacq_pending) == '0);
+
+  // Serve an eligible reacquisition before any other channel is picked twice
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
     always_ff @(posedge clk) begin
-      if (!rst_n || !reacq_pending[channel]) begin
+      if (!rst_n || !reacq_eligible[channel]) begin
         wait_picks[channel] <= '0;
       end else if (reacq_pick && int'(reacq_channel) != channel) begin
         wait_picks[channel] <= wait_picks[channel] + 1'b1;
@@ -158,6 +171,16 @@ module kg_mgr_chk
 
     a_reacq_wait :
     assert property (@(posedge clk) disable iff (!rst_n) int'(wait_picks[channel]) < NUM_CHANNELS);
+
+    // Retry only below the count
+    a_retry_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) retry_count[channel] == $past(
+        retry_count[channel]
+    ) + 1'b1 |-> $past(
+        retry_count[channel]
+    ) < $past(
+        retries
+    ));
   end
 
   // Every start carries sub-dumps
@@ -174,5 +197,46 @@ module kg_mgr_chk
 
   c_reacq_job :
   cover property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready && job_data.reacq);
+
+  // Windows and blocks of reacquisition jobs
+  logic job_full;
+  logic failed_search;
+
+  assign job_full = (job_data.first_block == '0) && (int'(job_data.last_block) == ACQ_BLOCKS - 1);
+  assign failed_search = search_done && result_release && int'(search_channel) < NUM_CHANNELS &&
+      reacq_search[search_channel];
+
+  c_reuse_narrow :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_valid && job_ready && job_data.reacq && !job_data.new_snapshot && !job_full);
+
+  c_reuse_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_valid && job_ready && job_data.reacq && !job_data.new_snapshot && job_full);
+
+  c_fresh_narrow :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_valid && job_ready && job_data.reacq && job_data.new_snapshot && !job_full);
+
+  c_bounce :
+  cover property (@(posedge clk) disable iff (!rst_n) predict_bounce);
+
+  c_wait_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n) window_changed && reacq_wait != '0);
+
+  c_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) failed_search && retry_count[search_channel] < retries);
+
+  c_retry_release :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      failed_search && retries != '0 && retry_count[search_channel] == retries);
+
+  c_stop_queued_reuse :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decide_new_gen && job_valid && job_data.reacq && !job_data.new_snapshot && job_data.channel == decide_channel);
+
+  c_gen_change_search :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decide_new_gen && int'(decide_channel) < NUM_CHANNELS && reacq_search[decide_channel]);
 
 endmodule

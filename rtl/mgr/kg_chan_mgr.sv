@@ -15,6 +15,7 @@ module kg_chan_mgr
            kg_stream_if.sink   loss_events,
            kg_stream_if.source acq_jobs,
     output acq_hint_t          acq_hint,
+    input  acq_banks_t         acq_banks,
            kg_stream_if.sink   acq_results,
     input  handoff_cfg_t       handoff_cfg,
     input  reacq_cfg_t         reacq_cfg,
@@ -45,6 +46,8 @@ module kg_chan_mgr
   localparam int INDEX_W = $clog2(NUM_CHANNELS);
   localparam int INDEX_SPAN = 1 << INDEX_W;
   localparam int LANE_SPAN = 1 << LANE_W;
+  localparam int RETRY_W = 4;
+  localparam int SNAPSHOT_SPAN = ACQ_SNAPSHOT_SAMPLES * DECIMATION;
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -117,20 +120,24 @@ module kg_chan_mgr
   logic [NUM_CHANNELS-1:0] reacquire;
   logic [NUM_CHANNELS-1:0] reacq_pending;
   logic [NUM_CHANNELS-1:0] reacq_search;
+  logic [NUM_CHANNELS-1:0] reacq_wait;
   logic [NUM_CHANNELS-1:0] release_pending;
+  logic [NUM_CHANNELS-1:0][RETRY_W-1:0] retry_count;
 
   // Read through copies padded to the index range, so no read passes the end
-  gen_t [  INDEX_SPAN-1:0] gen_read;
-  logic [  INDEX_SPAN-1:0] active_read;
-  logic [  INDEX_SPAN-1:0] antenna_read;
-  logic [  INDEX_SPAN-1:0] reacquire_read;
-  logic [  INDEX_SPAN-1:0] search_read;
+  gen_t [INDEX_SPAN-1:0] gen_read;
+  logic [INDEX_SPAN-1:0] active_read;
+  logic [INDEX_SPAN-1:0] antenna_read;
+  logic [INDEX_SPAN-1:0] reacquire_read;
+  logic [INDEX_SPAN-1:0] search_read;
+  logic [INDEX_SPAN-1:0] wait_read;
 
   assign gen_read = (INDEX_SPAN * GEN_W)'(gen);
   assign active_read = INDEX_SPAN'(active);
   assign antenna_read = INDEX_SPAN'(antenna);
   assign reacquire_read = INDEX_SPAN'(reacquire);
   assign search_read = INDEX_SPAN'(reacq_search);
+  assign wait_read = INDEX_SPAN'(reacq_wait);
 
   // Release requests, lowest channel first
   logic release_any;
@@ -155,6 +162,29 @@ module kg_chan_mgr
       .index(free_channel)
   );
 
+  // Channels that can be served now: a free choice of window, or a complete capture to freeze
+  logic capture_fresh;
+  logic [ANTENNA_W-1:0] capture_antenna;
+  logic [NUM_CHANNELS-1:0] reacq_eligible;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      reacq_eligible[c] = reacq_pending[c] && (!reacq_wait[c] || (capture_fresh && antenna[c] == capture_antenna));
+    end
+  end
+
+  // Lowest pending channel, whose antenna the capture follows while no channel is eligible
+  logic waiting_any;
+  channel_t waiting_channel;
+
+  kg_mgr_first_set #(
+      .WIDTH(NUM_CHANNELS)
+  ) u_reacq_waiting (
+      .bits (reacq_pending),
+      .found(waiting_any),
+      .index(waiting_channel)
+  );
+
   // Reacquisition requests, round-robin from the channel after the last one served
   logic [NUM_CHANNELS-1:0] reacq_upper;
   logic reacq_upper_any;
@@ -165,7 +195,7 @@ module kg_chan_mgr
   index_t reacq_pointer;
 
   always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) reacq_upper[c] = reacq_pending[c] && (c >= int'(reacq_pointer));
+    for (int c = 0; c < NUM_CHANNELS; c++) reacq_upper[c] = reacq_eligible[c] && (c >= int'(reacq_pointer));
   end
 
   kg_mgr_first_set #(
@@ -179,7 +209,7 @@ module kg_chan_mgr
   kg_mgr_first_set #(
       .WIDTH(NUM_CHANNELS)
   ) u_reacq_low (
-      .bits (reacq_pending),
+      .bits (reacq_eligible),
       .found(reacq_any),
       .index(reacq_low_channel)
   );
@@ -250,11 +280,65 @@ module kg_chan_mgr
       .wdata(loss_wdata.carr_rate)
   );
 
+  // Frozen window of a reacquisition search, one cycle behind the engine's report
+  logic [2:0] window_need;
+  sample_n_t window_back;
+  logic frozen_fits;
+  logic [ANTENNA_W-1:0] frozen_antenna;
+  sample_n_t frozen_last_n0;
+  sample_n_t frozen_n0;
+  logic window_changed;
+
+  always_comb begin
+    case (reacq_cfg.noncoh_count)
+      3'd0, 3'd1: begin
+        window_need = 3'd1;
+        window_back = '0;
+      end
+      3'd2: begin
+        window_need = 3'd2;
+        window_back = SAMPLE_N_W'(SNAPSHOT_SPAN);
+      end
+      3'd3: begin
+        window_need = 3'd3;
+        window_back = SAMPLE_N_W'(2 * SNAPSHOT_SPAN);
+      end
+      default: begin
+        window_need = 3'd4;
+        window_back = SAMPLE_N_W'(3 * SNAPSHOT_SPAN);
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frozen_fits <= 1'b0;
+      frozen_antenna <= '0;
+      frozen_last_n0 <= '0;
+      window_changed <= 1'b0;
+    end else begin
+      frozen_fits <= acq_banks.frozen_valid && (acq_banks.frozen_snapshots >= window_need);
+      frozen_antenna <= acq_banks.frozen_antenna;
+      frozen_last_n0 <= acq_banks.frozen_last_n0;
+      window_changed <= (acq_banks.frozen_last_n0 != frozen_last_n0) || (acq_banks.frozen_antenna != frozen_antenna);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    frozen_n0 <= acq_banks.frozen_last_n0 - window_back;
+  end
+
   // Prediction of a lost channel's code phase, one at a time
   logic reacq_slot;
-  logic capture_fresh;
-  logic [ANTENNA_W-1:0] capture_antenna;
   logic predict_fresh;
+  logic predict_wait;
+  logic predict_decide;
+  logic predict_reuse;
+  logic predict_bounce;
+  sample_n_t predict_window;
+  sample_n_t predict_target;
+  sample_n_t predict_shift;
+  sample_n_t predict_ref;
   logic predict_busy;
   logic predict_read;
   logic predict_request;
@@ -267,6 +351,8 @@ module kg_chan_mgr
   logic reacq_job_valid;
   logic reacq_job_ready;
   acq_job_t reacq_job;
+  logic reacq_job_reuse;
+  sample_n_t reacq_job_window;
 
   assign reacq_pick = reacq_slot && reacq_any && !predict_busy;
 
@@ -274,17 +360,19 @@ module kg_chan_mgr
     if (!rst_n) begin
       predict_busy <= 1'b0;
       predict_read <= 1'b0;
+      predict_decide <= 1'b0;
       predict_request <= 1'b0;
       reacq_pointer <= '0;
     end else begin
-      predict_read <= reacq_pick;
+      predict_read   <= reacq_pick;
+      predict_decide <= predict_read;
       if (reacq_pick) begin
         predict_busy  <= 1'b1;
         reacq_pointer <= (int'(reacq_channel) == NUM_CHANNELS - 1) ? '0 : index_t'(reacq_channel) + 1'b1;
-      end else if (reacq_job_valid && reacq_job_ready) begin
+      end else if ((reacq_job_valid && reacq_job_ready) || predict_bounce) begin
         predict_busy <= 1'b0;
       end
-      if (predict_read) predict_request <= 1'b1;
+      if (predict_decide && !predict_bounce) predict_request <= 1'b1;
       else if (predict_admit) predict_request <= 1'b0;
     end
   end
@@ -295,12 +383,25 @@ module kg_chan_mgr
       predict_channel <= reacq_channel;
       predict_gen <= gen_read[index_t'(reacq_channel)];
       predict_antenna <= antenna_read[index_t'(reacq_channel)];
+      predict_wait <= wait_read[index_t'(reacq_channel)];
     end
     if (predict_read) begin
       predict_codes <= codes_rdata;
-      predict_loss  <= loss_rdata;
+      predict_loss <= loss_rdata;
+      predict_reuse <= !predict_wait && frozen_fits && (frozen_antenna == predict_antenna) &&
+          (loss_rdata.epoch_sample < frozen_n0);
+      predict_window <= frozen_last_n0;
+      predict_target <= frozen_n0;
     end
+    if (predict_decide) predict_shift <= predict_loss.epoch_sample - predict_target + SAMPLE_N_W'(PREDICT_AHEAD);
   end
+
+  // Send a channel that can neither reuse the frozen window nor freeze a complete capture back to wait
+  assign predict_bounce = predict_decide && !predict_reuse && !predict_fresh;
+
+  // A reuse prediction runs to the window's n0, so the reference is moved by the distance from the
+  // pipeline's own target, n + PREDICT_AHEAD
+  assign predict_ref = predict_reuse ? predict_shift + slot.sample_n : predict_loss.epoch_sample;
 
   // Search results
   mgr_event_t result_event;
@@ -401,7 +502,7 @@ module kg_chan_mgr
       s0_cmd <= '0;
       s0_cmd.op <= HOST_CMD_NOP;
       s0_cmd.channel <= predict_channel;
-      s0_cmd.ref_sample <= predict_loss.epoch_sample;
+      s0_cmd.ref_sample <= predict_ref;
       s0_cmd.carr_rate <= predict_loss.carr_rate;
       s0_source <= SOURCE_PREDICT;
       s0_expect_gen <= predict_gen;
@@ -681,6 +782,11 @@ module kg_chan_mgr
   assign codes_waddr = decide_index;
   assign codes_wdata = '{pilot_code: s2_cmd.pilot_code, data_code: s2_cmd.data_code, sec_code: s2_cmd.sec_code};
 
+  // A retry waits for a new capture while its failed window is still the frozen one
+  logic retry_wait;
+
+  assign retry_wait = !frozen_fits || (handoff_cmd.ref_sample >= frozen_n0);
+
   // Update channel state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -691,20 +797,38 @@ module kg_chan_mgr
       reacquire <= '0;
       reacq_pending <= '0;
       reacq_search <= '0;
+      reacq_wait <= '0;
       release_pending <= '0;
+      retry_count <= '0;
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (window_changed) reacq_wait[c] <= 1'b0;
         if (admit_release && int'(release_channel) == c) release_pending[c] <= 1'b0;
         if (reacq_pick && int'(reacq_channel) == c) begin
           reacq_pending[c] <= 1'b0;
           reacq_search[c]  <= 1'b1;
+          reacq_wait[c]    <= 1'b0;
+        end
+        if (predict_bounce && int'(predict_channel) == c && reacq_search[c] && gen[c] == predict_gen) begin
+          reacq_pending[c] <= 1'b1;
+          reacq_search[c]  <= 1'b0;
+          reacq_wait[c]    <= 1'b1;
         end
         // Drop a failed search's release when a host command took the channel as the result was decided
         if (search_done && int'(search_channel) == c) begin
           reacq_search[c] <= 1'b0;
-          if (result_release && reacq_search[c]) release_pending[c] <= 1'b1;
+          if (result_release && reacq_search[c]) begin
+            if (retry_count[c] < reacq_cfg.retries) begin
+              retry_count[c] <= retry_count[c] + 1'b1;
+              reacq_pending[c] <= 1'b1;
+              reacq_wait[c] <= retry_wait;
+            end else begin
+              release_pending[c] <= 1'b1;
+            end
+          end
         end
         if (loss_current && int'(loss_event.channel) == c) begin
+          retry_count[c] <= '0;
           if (!reacquire[c]) release_pending[c] <= 1'b1;
           else if (!reacq_search[c]) reacq_pending[c] <= 1'b1;
         end
@@ -727,7 +851,9 @@ module kg_chan_mgr
           if (decide_new_gen) begin
             reacq_pending[c] <= 1'b0;
             reacq_search[c] <= 1'b0;
+            reacq_wait[c] <= 1'b0;
             release_pending[c] <= 1'b0;
+            retry_count[c] <= '0;
           end
         end
       end
@@ -808,7 +934,7 @@ module kg_chan_mgr
       .in_valid     (handoff_out_valid && exit_side.action == ACTION_PREDICT),
       .in_channel   (exit_side.channel),
       .in_gen       (exit_side.gen),
-      .in_phase_ok  (exit_side.phase_ok && predict_fresh),
+      .in_phase_ok  (exit_side.phase_ok && (predict_fresh || predict_reuse)),
       .in_chip      (handoff_chip),
       .in_quarter   (handoff_frac[CODE_FRAC_W-1-:2]),
       .in_carr_rate (predict_loss.carr_rate),
@@ -816,10 +942,14 @@ module kg_chan_mgr
       .in_pilot_code(predict_codes.pilot_code),
       .in_data_code (predict_codes.data_code),
       .in_sec_code  (predict_codes.sec_code),
+      .in_reuse     (predict_reuse),
+      .in_window    (predict_window),
       .cfg          (reacq_cfg),
       .out_valid    (reacq_job_valid),
       .out_ready    (reacq_job_ready),
-      .out_job      (reacq_job)
+      .out_job      (reacq_job),
+      .out_reuse    (reacq_job_reuse),
+      .out_window   (reacq_job_window)
   );
 
   // Build the outputs
@@ -944,12 +1074,14 @@ module kg_chan_mgr
       .reacq_valid        (reacq_job_valid),
       .reacq_ready        (reacq_job_ready),
       .reacq_job          (reacq_job),
-      .reacq_waiting      (reacq_any || predict_busy),
-      .reacq_antenna      (antenna_read[index_t'(reacq_channel)]),
+      .reacq_reuse        (reacq_job_reuse),
+      .reacq_window       (reacq_job_window),
+      .banks              (acq_banks),
+      .reacq_waiting      (waiting_any || predict_busy),
+      .reacq_antenna      (antenna_read[index_t'(reacq_any?reacq_channel : waiting_channel)]),
       .reacq_slot         (reacq_slot),
       .capture_fresh      (capture_fresh),
       .capture_antenna_out(capture_antenna),
-      .sample_n           (slot.sample_n),
       .noncoh_count       (reacq_cfg.noncoh_count),
       .hint               (acq_hint),
       .level              (job_level),

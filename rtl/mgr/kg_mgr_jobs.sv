@@ -14,12 +14,17 @@ module kg_mgr_jobs
     input  logic                               reacq_valid,
     output logic                               reacq_ready,
     input  acq_job_t                           reacq_job,
+    input  logic                               reacq_reuse,
+    input  sample_n_t                          reacq_window,
+    // The frozen bank's snapshot count is checked when the window is chosen
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  acq_banks_t                         banks,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                               reacq_waiting,
     input  logic               [ANTENNA_W-1:0] reacq_antenna,
     output logic                               reacq_slot,
     output logic                               capture_fresh,
     output logic               [ANTENNA_W-1:0] capture_antenna_out,
-    input  sample_n_t                          sample_n,
     input  logic               [          2:0] noncoh_count,
     output acq_hint_t                          hint,
     output logic               [          3:0] level,
@@ -28,20 +33,24 @@ module kg_mgr_jobs
 );
 
   localparam int COUNT_MAX = (1 << COUNT_W) - 1;
-  localparam int SNAPSHOT_SPAN = ACQ_SNAPSHOT_SAMPLES * DECIMATION;
-  localparam int CAPTURE_MARGIN = 4096;
   localparam int LEVEL_W = $clog2(DEPTH + 1);
 
-  logic                   port_enable;
-  logic                   queue_push_ready;
-  logic                   queue_valid;
-  acq_job_t               queue_head;
-  logic                   queue_pop;
-  logic     [LEVEL_W-1:0] queue_level;
-  logic                   refuse;
-  logic                   out_valid;
-  acq_job_t               out_job;
-  logic                   out_free;
+  logic                    port_enable;
+  logic                    queue_push_ready;
+  logic                    queue_valid;
+  acq_job_t                queue_head;
+  logic                    queue_pop;
+  logic      [LEVEL_W-1:0] queue_level;
+  logic                    refuse;
+  logic                    out_valid;
+  acq_job_t                out_job;
+  logic                    out_free;
+  logic                    out_reuse;
+  sample_n_t               out_window;
+  logic                    window_kept;
+  logic                    offered;
+  logic                    rebuild;
+  logic                    take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) port_enable <= 1'b0;
@@ -68,7 +77,8 @@ module kg_mgr_jobs
   );
 
   // Load the output register, reacquisition first
-  assign out_free = !out_valid || acq_jobs.ready;
+  assign take = acq_jobs.valid && acq_jobs.ready;
+  assign out_free = !out_valid || take;
   assign reacq_ready = out_free;
   assign queue_pop = out_free && !reacq_valid && !reacq_waiting && queue_valid && acq_jobs.ready;
 
@@ -79,20 +89,39 @@ module kg_mgr_jobs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
+      out_reuse <= 1'b0;
+      offered   <= 1'b0;
     end else if (out_free) begin
       out_valid <= reacq_valid || queue_pop;
+      out_reuse <= reacq_valid && reacq_reuse;
+      offered   <= 1'b0;
+    end else begin
+      if (rebuild) out_reuse <= 1'b0;
+      if (acq_jobs.valid) offered <= 1'b1;
     end
   end
+
+  // Rebuild a reuse job whose window was replaced before it was offered as a full search of a new
+  // capture. An offered job is held as it is, because the engine freezes only after a take.
+  assign rebuild = out_valid && out_reuse && !window_kept && !offered;
 
   always_ff @(posedge clk) begin
     if (out_free) begin
       if (reacq_valid) out_job <= reacq_job;
       else out_job <= queue_head;
+      out_window <= reacq_window;
+    end else if (rebuild) begin
+      out_job.new_snapshot <= 1'b1;
+      out_job.first_block  <= '0;
+      out_job.last_block   <= ACQ_BLOCK_W'(ACQ_BLOCKS - 1);
     end
   end
 
-  assign acq_jobs.valid = out_valid;
-  assign acq_jobs.data  = out_job;
+  assign window_kept = banks.frozen_valid && (banks.frozen_antenna == out_job.antenna) &&
+      (banks.frozen_last_n0 == out_window);
+
+  assign acq_jobs.valid = out_valid && (offered || !out_reuse || window_kept);
+  assign acq_jobs.data = out_job;
 
   // Antenna of the next job
   always_ff @(posedge clk) begin
@@ -111,77 +140,25 @@ module kg_mgr_jobs
     end
   end
 
-  // The engine freezes a window that ends when it takes a job, or when the capture of a new-snapshot
-  // job completes if it is short, and the next capture starts there. The start kept here is never
-  // earlier than the engine's, so a narrow search is asked for only on a window the prediction fits.
-  sample_n_t capture_start;
-  logic [ANTENNA_W-1:0] capture_antenna;
-  sample_n_t capture_need;
-  sample_n_t capture_full;
-  logic [1:0] capture_settle;
-  logic take;
-  logic [1:0] take_stage;
-  sample_n_t take_base;
-  sample_n_t take_span;
-  sample_n_t take_end;
-
-  assign take = acq_jobs.valid && acq_jobs.ready;
-
-  // Span of a job's snapshots, one to four
-  function automatic sample_n_t snapshots_span(input logic [2:0] count);
-    case (count)
-      3'd0, 3'd1: return SAMPLE_N_W'(SNAPSHOT_SPAN);
-      3'd2: return SAMPLE_N_W'(2 * SNAPSHOT_SPAN);
-      3'd3: return SAMPLE_N_W'(3 * SNAPSHOT_SPAN);
-      default: return SAMPLE_N_W'(4 * SNAPSHOT_SPAN);
-    endcase
-  endfunction
+  // Capture state of the hinted antenna
+  logic [2:0] capture_need;
 
   always_ff @(posedge clk) begin
-    capture_need <= snapshots_span(noncoh_count) + SAMPLE_N_W'(CAPTURE_MARGIN);
-  end
-
-  // Find the latest freeze of a taken job
-  always_ff @(posedge clk) begin
-    if (take) begin
-      take_base <= (out_job.antenna == capture_antenna) ? capture_start : sample_n;
-      take_span <= snapshots_span(out_job.noncoh_count);
-    end
-    take_end <= take_base + take_span;
+    if (noncoh_count == '0) capture_need <= 3'd1;
+    else if (noncoh_count > 3'(ACQ_SNAPSHOTS_PER_BANK)) capture_need <= 3'(ACQ_SNAPSHOTS_PER_BANK);
+    else capture_need <= noncoh_count;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      capture_start   <= '0;
-      capture_antenna <= '0;
-      capture_settle  <= 2'd3;
-      capture_fresh   <= 1'b0;
-      take_stage      <= '0;
+      capture_fresh <= 1'b0;
     end else begin
-      take_stage <= {take_stage[0], take};
-      if (take) begin
-        capture_start  <= sample_n;
-        capture_settle <= 2'd3;
-        capture_fresh  <= 1'b0;
-      end else if (take_stage[1]) begin
-        if (take_end > capture_start) capture_start <= take_end;
-        capture_settle <= 2'd3;
-        capture_fresh  <= 1'b0;
-      end else if (hint.valid && hint.antenna != capture_antenna) begin
-        // Keep a freeze that is still to come, because the new antenna is captured only after it
-        if (sample_n > capture_start) capture_start <= sample_n;
-        capture_antenna <= hint.antenna;
-        capture_settle  <= 2'd3;
-        capture_fresh   <= 1'b0;
-      end else begin
-        if (capture_settle != '0) capture_settle <= capture_settle - 1'b1;
-        capture_fresh <= (capture_settle == '0) && (sample_n >= capture_full);
-      end
-      capture_full <= capture_start + capture_need;
+      capture_fresh <= hint.valid && (banks.capture_antenna == hint.antenna) &&
+          (banks.capture_snapshots >= capture_need);
     end
   end
 
-  assign capture_antenna_out = capture_antenna;
+  assign capture_antenna_out = hint.antenna;
 
   // Level and refusals
   always_ff @(posedge clk) begin

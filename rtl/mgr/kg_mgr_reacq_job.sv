@@ -18,10 +18,17 @@ module kg_mgr_reacq_job
     input  primary_code_t                     in_pilot_code,
     input  primary_code_t                     in_data_code,
     input  secondary_code_t                   in_sec_code,
+    input  logic                              in_reuse,
+    input  sample_n_t                         in_window,
+    // The retry count is kept with the channel state
+    /* verilator lint_off UNUSEDSIGNAL */
     input  reacq_cfg_t                        cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                              out_valid,
     input  logic                              out_ready,
-    output acq_job_t                          out_job
+    output acq_job_t                          out_job,
+    output logic                              out_reuse,
+    output sample_n_t                         out_window
 );
 
   // Samples per second over one fine bin, exact for both sample rates
@@ -41,6 +48,10 @@ module kg_mgr_reacq_job
   acq_job_t job_1;
   acq_job_t job_2;
   logic phase_ok_1;
+  logic reuse_1;
+  logic reuse_2;
+  sample_n_t window_1;
+  sample_n_t window_2;
 
   // Capture the request and split the rate into magnitude and sign
   always_ff @(posedge clk) begin
@@ -66,13 +77,15 @@ module kg_mgr_reacq_job
       job_1.power_shift <= cfg.power_shift;
       job_1.t1 <= cfg.t1;
       job_1.t2 <= cfg.t2;
-      job_1.new_snapshot <= 1'b1;
+      job_1.new_snapshot <= !in_reuse;
       job_1.handoff <= 1'b1;
       job_1.channel <= in_channel;
       job_1.reacq <= 1'b1;
       job_1.gen <= in_gen;
       block_1 <= ACQ_BLOCK_W'({in_chip, in_quarter} >> HYP_SHIFT);
       phase_ok_1 <= in_phase_ok;
+      reuse_1 <= in_reuse;
+      window_1 <= in_window;
     end
   end
 
@@ -97,6 +110,8 @@ module kg_mgr_reacq_job
     else last = block_1 + ACQ_BLOCK_W'(BLOCK_MARGIN) - ACQ_BLOCK_W'(ACQ_BLOCKS);
     if (stage_valid[1]) begin
       job_2 <= job_1;
+      reuse_2 <= reuse_1;
+      window_2 <= window_1;
       job_2.centre_doppler <= rate_neg_1 ? -$signed(bin_count) : $signed(bin_count);
       if (SEARCH_ALL || !phase_ok_1) begin
         job_2.first_block <= '0;
@@ -116,6 +131,8 @@ module kg_mgr_reacq_job
   end
 
   assign out_valid = holding;
-  assign out_job   = job_2;
+  assign out_job = job_2;
+  assign out_reuse = reuse_2;
+  assign out_window = window_2;
 
 endmodule

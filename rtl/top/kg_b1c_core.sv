@@ -198,6 +198,7 @@ module kg_b1c_core
       .loss_events      (loss_events.sink),
       .acq_jobs         (acq_jobs.source),
       .acq_hint         (acq_hint),
+      .acq_banks        (acq_banks),
       .acq_results      (acq_results.sink),
       .handoff_cfg      (csr.handoff_cfg),
       .reacq_cfg        (csr.reacq_cfg),
