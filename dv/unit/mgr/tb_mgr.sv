@@ -23,6 +23,7 @@ module tb_mgr;
   kg_stream_if #(.T(acq_job_t)) acq_jobs ();
   kg_stream_if #(.T(acq_result_t)) acq_results ();
   acq_hint_t acq_hint;
+  acq_banks_t acq_banks;
   handoff_cfg_t handoff_cfg;
   reacq_cfg_t reacq_cfg;
   logic event_pop = 1'b0;
@@ -42,6 +43,7 @@ module tb_mgr;
       .loss_events      (loss_events),
       .acq_jobs         (acq_jobs),
       .acq_hint         (acq_hint),
+      .acq_banks        (acq_banks),
       .acq_results      (acq_results),
       .handoff_cfg      (handoff_cfg),
       .reacq_cfg        (reacq_cfg),
@@ -54,10 +56,11 @@ module tb_mgr;
 
   always #5 clk = ~clk;
 
-  // Watchdog, longer for the test that waits for two snapshots of capture
+  // Watchdog, longer for the tests that wait for captures of 10 ms snapshots
   initial begin
     repeat (3_000_000) @(posedge clk);
-    if (test_name() == "mgr_reacq_capture") repeat (7_000_000) @(posedge clk);
+    if (test_name() inside {"mgr_reacq_all", "mgr_reacq_capture", "mgr_reacq_share", "mgr_reacq_retry"})
+      repeat (40_000_000) @(posedge clk);
     $fatal(1, "tb_mgr: watchdog expired at cycle %0d", cycle_count);
   end
 
@@ -164,7 +167,109 @@ module tb_mgr;
   // Engine readiness is set by each test
   logic engine_ready = 1'b0;
 
-  assign acq_jobs.ready = engine_ready;
+  // Engine bank model. A job that cannot reuse the frozen window freezes the capture at its take,
+  // or waits until the capture holds its snapshots, and the newest snapshot of a frozen window ends
+  // at its freeze. The capture follows the hint while no job waits.
+  localparam longint SPAN = longint'(ACQ_SNAPSHOT_SAMPLES) * DECIMATION;
+  sample_n_t cap_start = 48'h0000_1234_5000 - SAMPLE_N_W'(4 * SPAN);
+  int cap_antenna = 0;
+  bit frozen_valid = 1'b0;
+  int frozen_antenna = 0;
+  int frozen_snapshots = 0;
+  sample_n_t frozen_last_n0 = '0;
+  bit model_waiting = 1'b0;
+  // Tests that do not concern the banks let a job freeze a short capture at once
+  bit model_waits = 1'b0;
+  int model_need = 1;
+  int model_hold = 0;
+  sample_n_t job_window[$];
+  bit job_reused[$];
+  bit job_waited[$];
+  sample_n_t freeze_samples[$];
+  int reuse_misses = 0;
+
+  function automatic int limit_snapshots(logic [2:0] count);
+    if (count == 0) return 1;
+    if (count > ACQ_SNAPSHOTS_PER_BANK) return ACQ_SNAPSHOTS_PER_BANK;
+    return int'(count);
+  endfunction
+
+  function automatic int captured();
+    longint held;
+    held = longint'(sample_now - cap_start) / SPAN;
+    return (held > ACQ_SNAPSHOTS_PER_BANK) ? ACQ_SNAPSHOTS_PER_BANK : int'(held);
+  endfunction
+
+  function automatic void model_freeze(int need);
+    frozen_valid = 1'b1;
+    frozen_antenna = cap_antenna;
+    frozen_snapshots = captured();
+    frozen_last_n0 = sample_now - SAMPLE_N_W'(SPAN);
+    cap_start = sample_now;
+    freeze_samples.push_back(sample_now);
+    job_window.push_back(frozen_last_n0 - SAMPLE_N_W'((need - 1) * SPAN));
+  endfunction
+
+  // Move the frozen window as a freeze would, for the test of a window replaced before a take
+  function automatic void model_move_window();
+    frozen_last_n0 = sample_now - SAMPLE_N_W'(SPAN);
+    cap_start = sample_now;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_waiting = 1'b0;
+      model_hold = 0;
+    end else begin
+      if (model_hold > 0) model_hold--;
+      if (model_waiting) begin
+        if (captured() >= model_need) begin
+          model_freeze(model_need);
+          model_waiting = 1'b0;
+        end
+      end else if (acq_hint.valid && int'(acq_hint.antenna) != cap_antenna) begin
+        cap_antenna = int'(acq_hint.antenna);
+        cap_start   = sample_now;
+      end
+      if (acq_jobs.valid && acq_jobs.ready) begin
+        int need;
+        need = limit_snapshots(acq_jobs.data.noncoh_count);
+        if (!acq_jobs.data.new_snapshot && frozen_valid && frozen_antenna == int'(acq_jobs.data.antenna) &&
+            frozen_snapshots >= need) begin
+          job_window.push_back(frozen_last_n0 - SAMPLE_N_W'((need - 1) * SPAN));
+          job_reused.push_back(1'b1);
+          job_waited.push_back(1'b0);
+        end else begin
+          if (acq_jobs.data.reacq && !acq_jobs.data.new_snapshot) reuse_misses++;
+          job_reused.push_back(1'b0);
+          if (cap_antenna != int'(acq_jobs.data.antenna)) begin
+            cap_antenna = int'(acq_jobs.data.antenna);
+            cap_start   = sample_now;
+          end
+          if (captured() >= need || !model_waits) begin
+            model_freeze(need);
+            job_waited.push_back(1'b0);
+          end else begin
+            model_waiting = 1'b1;
+            model_need = need;
+            job_waited.push_back(1'b1);
+          end
+        end
+        model_hold = 8;
+      end
+    end
+    acq_banks <= '{
+        frozen_valid: frozen_valid,
+        frozen_antenna: ANTENNA_W'(frozen_antenna),
+        frozen_snapshots: 3'(frozen_snapshots),
+        frozen_last_n0: frozen_last_n0,
+        capture_antenna: ANTENNA_W'(cap_antenna),
+        capture_snapshots: 3'(captured())
+    };
+  end
+
+  // Drive readiness between clock edges, so that the model's own updates never race the manager
+  always @(negedge clk) acq_jobs.ready = engine_ready && !model_waiting && (model_hold == 0);
 
   // Drivers
   task automatic send_cmd(host_cmd_t cmd);
@@ -254,6 +359,11 @@ module tb_mgr;
     loop_seen.delete();
     jobs_seen.delete();
     jobs_taken.delete();
+    job_window.delete();
+    job_reused.delete();
+    job_waited.delete();
+    freeze_samples.delete();
+    reuse_misses   = 0;
     error_events   = 0;
     refused_events = 0;
     event_pushes   = 0;
@@ -659,6 +769,7 @@ module tb_mgr;
 
   // Engine model: answer every job after a short search, passing when asked
   bit answer_pass[NUM_CHANNELS];
+  int fails_left[NUM_CHANNELS];
   int answered = 0;
   int block_misses = 0;
 
@@ -676,8 +787,8 @@ module tb_mgr;
         bit covered;
         real phase;
         job = jobs_seen[answered];
-        n0 = jobs_taken[answered] - SAMPLE_N_W'(ACQ_SNAPSHOT_SAMPLES * DECIMATION * int'(job.noncoh_count == 0 ? 1 :
-                                                                                            job.noncoh_count));
+        while (job_window.size() <= answered) @(posedge clk);
+        n0 = job_window[answered];
         phase = true_phase(int'(job.channel), n0);
         q = longint'(phase * 4.0);
         block = int'(q / NUM_HYPOTHESES);
@@ -686,7 +797,12 @@ module tb_mgr;
         covered = (first <= last) ? (block >= first && block <= last) : (block >= first || block <= last);
         if (!covered) block_misses++;
         wait_cycles(500);
-        send_result(make_result(job, answer_pass[job.channel], int'(q), int'(job.centre_doppler), n0, 0));
+        if (fails_left[job.channel] > 0) begin
+          fails_left[job.channel]--;
+          send_result(make_result(job, 1'b0, int'(q), int'(job.centre_doppler), n0, 0));
+        end else begin
+          send_result(make_result(job, answer_pass[job.channel], int'(q), int'(job.centre_doppler), n0, 0));
+        end
         answered++;
       end else begin
         @(posedge clk);
@@ -717,7 +833,14 @@ module tb_mgr;
     int first_seen;
     int waiting;
     $display("%s: starting %0d channels with reacquisition set", name, NUM_CHANNELS);
-    reacq_cfg <= '{coarse_bins: 4'd3, noncoh_count: 3'd2, power_shift: 5'd4, retries: 4'd0, t1: 16'h0300, t2: 16'h0180};
+    reacq_cfg <= '{
+        coarse_bins: 4'd3,
+        noncoh_count: 3'd2,
+        power_shift: 5'd4,
+        retries: 4'd0,
+        t1: 16'h0300,
+        t2: 16'h0180
+    };
     engine_ready <= 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       // Channel 0 is searched first, on the antenna that the idle engine has been capturing
@@ -736,7 +859,7 @@ module tb_mgr;
           "reacquisition bitmap %h", status.reacq_pending));
     answered = 0;
     engine_ready <= 1'b1;
-    answer_jobs(NUM_CHANNELS, 2_000_000);
+    answer_jobs(NUM_CHANNELS, 20_000_000);
     wait_idle();
     foreach (starts[c]) begin
       starts[c] = 0;
@@ -764,22 +887,30 @@ module tb_mgr;
     check(status.reacq_pending == '0, $sformatf("bitmap %h left after the searches", status.reacq_pending));
     check(block_misses == 0, $sformatf("%0d searches missed the channel's code phase", block_misses));
 
-    // A narrow search only when the engine has captured a fresh window since its last job
+    // Every search narrow, on the frozen window or on a capture complete at the take
     begin
       int narrow;
+      int reused;
       int wrong;
       narrow = 0;
+      reused = 0;
       wrong  = 0;
       foreach (jobs_seen[k]) begin
         bit full;
         full = (jobs_seen[k].first_block == 0) && (int'(jobs_seen[k].last_block) == ACQ_BLOCKS - 1);
         if (!full) narrow++;
-        if (!full && k > 0 && longint'(jobs_taken[k] - jobs_taken[k-1]) < longint'(ACQ_SNAPSHOT_SAMPLES * DECIMATION))
-          wrong++;
+        if (job_reused[k]) reused++;
+        if (job_waited[k]) wrong++;
       end
-      check(narrow > 0, "the first search after a long idle is narrow");
-      check(wrong == 0, $sformatf("%0d narrow searches without a fresh window", wrong));
-      $display("%s: %0d narrow searches", name, narrow);
+      check(narrow == jobs_seen.size(), $sformatf("%0d of %0d searches narrow", narrow, jobs_seen.size()));
+      check(reused == jobs_seen.size() - freeze_samples.size(), $sformatf(
+            "%0d searches reused the frozen window, %0d froze one", reused, freeze_samples.size()));
+      check(freeze_samples.size() <= 1 + NUM_ANTENNAS, $sformatf(
+            "%0d windows frozen, expected at most one and one for each antenna", freeze_samples.size()));
+      check(wrong == 0, $sformatf("%0d searches waited in the engine for their capture", wrong));
+      check(reuse_misses == 0, $sformatf("%0d reuse jobs found no frozen window", reuse_misses));
+      $display("%s: %0d narrow searches, %0d on the frozen window, %0d windows frozen", name, narrow, reused,
+               freeze_samples.size());
     end
     check(late_starts == 0, $sformatf("%0d late starts", late_starts));
 
@@ -801,9 +932,10 @@ module tb_mgr;
     acq_job_t job;
     $display("%s: stop while queued", name);
     engine_ready <= 1'b0;
-    for (int c = 0; c < 4; c++) host_start(c, 1'b1, generation[c]);
+    for (int c = 0; c < 4; c++) host_start(c, 1'b1, generation[c], 0);
+    // Lose lock before the window that the first search freezes, so the second search shares it
     for (int c = 0; c < 4; c++) begin
-      true_epoch[c]  = sample_now - 100;
+      true_epoch[c]  = sample_now - SAMPLE_N_W'(SPAN + 1000);
       true_rate[c]   = 32'sd1000;
       answer_pass[c] = 1'b1;
     end
@@ -839,15 +971,21 @@ module tb_mgr;
     check(status.active[3:0] == 4'b0000, "stopped channels stay stopped");
   endtask
 
-  // Test: a reacquisition after a host job that waited for its capture is not narrow too early
+  // Test: a reacquisition after a host job that waited for its capture waits for the next capture
   task automatic test_reacq_capture();
-    localparam longint SPAN = longint'(ACQ_SNAPSHOT_SAMPLES) * DECIMATION;
     gen_t generation;
     acq_job_t job;
-    sample_n_t first_take;
+    sample_n_t second_freeze;
     bit full;
     $display("%s: two host jobs back to back, the second waiting for two snapshots", name);
-    reacq_cfg <= '{coarse_bins: 4'd1, noncoh_count: 3'd1, power_shift: 5'd2, retries: 4'd0, t1: 16'h0300, t2: 16'h0180};
+    reacq_cfg <= '{
+        coarse_bins: 4'd1,
+        noncoh_count: 3'd2,
+        power_shift: 5'd2,
+        retries: 4'd0,
+        t1: 16'h0300,
+        t2: 16'h0180
+    };
     engine_ready <= 1'b0;
     host_start(0, 1'b1, generation, 0);
     job = random_job();
@@ -860,26 +998,315 @@ module tb_mgr;
     wait_cycles(20);
     engine_ready <= 1'b1;
     while (jobs_seen.size() < 2) @(posedge clk);
-    engine_ready <= 1'b0;
-    first_take = jobs_taken[0];
 
-    // Free the engine once the second job has frozen its window and searched it
-    $display("%s: loss of lock, engine free two snapshots after the first take", name);
-    true_epoch[0] = sample_now - 100;
-    true_rate[0]  = 32'sd2000;
+    // Lose lock after the second job's window has started, so that a window of two snapshots on it
+    // cannot be reused
+    wait_cycles(20 * CYCLES_PER_SAMPLE);
+    $display("%s: loss of lock while the second job waits for its capture", name);
+    true_epoch[0]  = sample_now - 10;
+    true_rate[0]   = 32'sd2000;
+    answer_pass[0] = 1'b1;
     send_loss(0, generation, true_epoch[0], true_rate[0]);
-    while (longint'(sample_now - first_take) < 2 * SPAN + 1000) @(posedge clk);
-    engine_ready <= 1'b1;
+    while (freeze_samples.size() < 2) @(posedge clk);
+    second_freeze = freeze_samples[1];
+    check(job_waited[1], "the second host job waited for its capture");
     while (jobs_seen.size() < 3) @(posedge clk);
-    engine_ready <= 1'b0;
     full = (jobs_seen[2].first_block == 0) && (int'(jobs_seen[2].last_block) == ACQ_BLOCKS - 1);
     check(jobs_seen[2].reacq && jobs_seen[2].channel == 0, "reacquisition job for channel 0");
-    check(full, $sformatf(
-          "search of blocks %0d to %0d on a capture %0d samples old, expected every block",
+    check(longint'(jobs_taken[2] - second_freeze) >= 2 * SPAN, $sformatf(
+          "reacquisition taken %0d samples after the freeze, before the capture of %0d was complete",
+          longint'(jobs_taken[2] - second_freeze),
+          2 * SPAN
+          ));
+    check(jobs_seen[2].new_snapshot && !full && !job_waited[2], $sformatf(
+          "search of blocks %0d to %0d, new snapshot %0d, waited %0d: expected a narrow search of a complete capture",
           jobs_seen[2].first_block,
           jobs_seen[2].last_block,
-          longint'(jobs_taken[2] - first_take) - 2 * SPAN
+          jobs_seen[2].new_snapshot,
+          job_waited[2]
           ));
+    answered = 2;
+    answer_jobs(3, 200_000);
+    check(block_misses == 0, "the search covers the channel's code phase");
+  endtask
+
+  // Blocks that the bench expects around the true phase at n0, or -1 near a block edge
+  function automatic int expected_centre(int channel, sample_n_t n0);
+    longint q;
+    q = longint'(true_phase(channel, n0) * 4.0);
+    if (q % NUM_HYPOTHESES < 8 || q % NUM_HYPOTHESES > NUM_HYPOTHESES - 8) return -1;
+    return int'(q / NUM_HYPOTHESES);
+  endfunction
+
+  function automatic bit narrow_around(acq_job_t job, int centre);
+    if (centre < 0) return 1'b1;
+    return int'(job.first_block) == (centre + ACQ_BLOCKS - 1) % ACQ_BLOCKS &&
+        int'(job.last_block) == (centre + 1) % ACQ_BLOCKS;
+  endfunction
+
+  function automatic bit is_full(acq_job_t job);
+    return (job.first_block == 0) && (int'(job.last_block) == ACQ_BLOCKS - 1);
+  endfunction
+
+  function automatic int job_of(int channel, int nth = 0);
+    foreach (jobs_seen[k]) begin
+      if (int'(jobs_seen[k].channel) == channel) begin
+        if (nth == 0) return k;
+        nth--;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Freeze a window with a host job and return its n0 for one snapshot
+  task automatic freeze_with_host_job(output sample_n_t n0);
+    acq_job_t job;
+    int freezes_before;
+    job = random_job();
+    job.antenna = '0;
+    job.new_snapshot = 1'b1;
+    job.noncoh_count = 3'd1;
+    job.handoff = 1'b0;
+    freezes_before = freeze_samples.size();
+    engine_ready <= 1'b1;
+    push_job(job);
+    while (freeze_samples.size() == freezes_before) @(posedge clk);
+    engine_ready <= 1'b0;
+    n0 = job_window[job_window.size()-1];
+    wait_cycles(20);
+    answered = jobs_seen.size();
+    send_result(make_result(jobs_seen[jobs_seen.size()-1], 1'b0, 0, 0, n0, 0));
+    wait_idle();
+  endtask
+
+  // Test: channels lost before the frozen window share it, a later loss waits for the next capture
+  task automatic test_reacq_share();
+    localparam longint AGE_LIMIT = longint'(1) << 24;
+    gen_t generation[6];
+    sample_n_t n0;
+    int k;
+    int centre;
+    $display("%s: a host job freezes a window", name);
+    reacq_cfg <= '{
+        coarse_bins: 4'd1,
+        noncoh_count: 3'd1,
+        power_shift: 5'd2,
+        retries: 4'd0,
+        t1: 16'h0300,
+        t2: 16'h0180
+    };
+    engine_ready <= 1'b0;
+    for (int c = 0; c < 6; c++) begin
+      host_start(c, 1'b1, generation[c], 0);
+      true_rate[c]   = $signed(32'($urandom_range(600_000))) - 32'sd300_000;
+      answer_pass[c] = 1'b1;
+    end
+    clear_seen();
+    freeze_with_host_job(n0);
+    $display("%s: window n0 %0d, losses before it, at both sides of the age limit, and after it", name, n0);
+    true_epoch[0] = n0 - 5000;
+    true_epoch[1] = n0 - SAMPLE_N_W'(AGE_LIMIT - 1000);
+    true_epoch[2] = n0 - SAMPLE_N_W'(AGE_LIMIT + 1000);
+    true_epoch[3] = n0 + 1000;
+    for (int c = 0; c < 4; c++) send_loss(c, generation[c], true_epoch[c], true_rate[c]);
+    engine_ready <= 1'b1;
+    answer_jobs(5, 20_000_000);
+    wait_idle();
+    check(jobs_seen.size() == 5, $sformatf("%0d searches, expected the host job and 4", jobs_seen.size()));
+    for (int c = 0; c < 3; c++) begin
+      k = job_of(c);
+      if (k < 0) begin
+        check(1'b0, $sformatf("no search for channel %0d", c));
+        continue;
+      end
+      check(!jobs_seen[k].new_snapshot && job_reused[k] && job_window[k] == n0, $sformatf(
+            "channel %0d lost before the window: new snapshot %0d, reused %0d, n0 %0d",
+            c,
+            jobs_seen[k].new_snapshot,
+            job_reused[k],
+            job_window[k]
+            ));
+      centre = expected_centre(c, n0);
+      if (c < 2)
+        check(narrow_around(jobs_seen[k], centre), $sformatf(
+              "channel %0d, age %0d: blocks %0d to %0d, expected three around %0d",
+              c,
+              longint'(n0 - true_epoch[c]),
+              jobs_seen[k].first_block,
+              jobs_seen[k].last_block,
+              centre
+              ));
+      else
+        check(is_full(jobs_seen[k]), $sformatf(
+              "channel %0d, age %0d: blocks %0d to %0d, expected every block",
+              c,
+              longint'(n0 - true_epoch[c]),
+              jobs_seen[k].first_block,
+              jobs_seen[k].last_block
+              ));
+    end
+    k = job_of(3);
+    if (k < 0) begin
+      check(1'b0, "no search for channel 3");
+    end else begin
+      check(jobs_seen[k].new_snapshot && !job_waited[k] && freeze_samples.size() == 2, $sformatf(
+            "channel 3 lost after the window: new snapshot %0d, waited %0d, %0d freezes",
+            jobs_seen[k].new_snapshot,
+            job_waited[k],
+            freeze_samples.size()
+            ));
+      check(longint'(jobs_taken[k] - freeze_samples[0]) >= SPAN, $sformatf(
+            "channel 3 searched %0d samples after the freeze, before the capture was complete",
+            longint'(jobs_taken[k] - freeze_samples[0])
+            ));
+      check(narrow_around(jobs_seen[k], expected_centre(3, job_window[k])), $sformatf(
+            "channel 3: blocks %0d to %0d on the new window", jobs_seen[k].first_block, jobs_seen[k].last_block));
+    end
+    check(block_misses == 0, $sformatf("%0d searches missed the channel's code phase", block_misses));
+    check(reuse_misses == 0, $sformatf("%0d reuse jobs found no frozen window", reuse_misses));
+
+    $display("%s: the frozen window is replaced before the take of a reuse job", name);
+    generation[4] = dut.gen[4];
+    true_epoch[4] = frozen_last_n0 - 5000;
+    k = jobs_seen.size();
+    send_loss(4, generation[4], true_epoch[4], true_rate[4]);
+    @(posedge clk iff dut.reacq_pick);
+    engine_ready <= 1'b0;
+    model_move_window();
+    wait_cycles(40);
+    engine_ready <= 1'b1;
+    answer_jobs(k + 1, 20_000_000);
+    wait_idle();
+    check(jobs_seen.size() == k + 1 && jobs_seen[k].channel == 4, "one search for channel 4");
+    if (jobs_seen.size() == k + 1)
+      check(jobs_seen[k].new_snapshot && is_full(jobs_seen[k]), $sformatf(
+            "channel 4: new snapshot %0d, blocks %0d to %0d, expected a full search of a new capture",
+            jobs_seen[k].new_snapshot,
+            jobs_seen[k].first_block,
+            jobs_seen[k].last_block
+            ));
+    check(reuse_misses == 0, $sformatf("%0d reuse jobs found no frozen window", reuse_misses));
+    check(status.reacq_pending == '0, $sformatf("bitmap %h left after the searches", status.reacq_pending));
+    check(late_starts == 0, $sformatf("%0d late starts", late_starts));
+  endtask
+
+  // Test: retries on later windows, release after the last, stop and generation change in flight
+  task automatic test_reacq_retry();
+    gen_t generation[4];
+    sample_n_t n0;
+    int first_seen;
+    int count;
+    int k;
+    $display("%s: two channels lost before the frozen window, with two retries", name);
+    reacq_cfg <= '{
+        coarse_bins: 4'd1,
+        noncoh_count: 3'd1,
+        power_shift: 5'd2,
+        retries: 4'd2,
+        t1: 16'h0300,
+        t2: 16'h0180
+    };
+    engine_ready <= 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      host_start(c, 1'b1, generation[c], 0);
+      true_rate[c]   = $signed(32'($urandom_range(600_000))) - 32'sd300_000;
+      answer_pass[c] = 1'b1;
+      fails_left[c]  = 0;
+    end
+    clear_seen();
+    freeze_with_host_job(n0);
+    first_seen = lane_seen.size();
+    fails_left[0] = 3;
+    fails_left[1] = 1;
+    for (int c = 0; c < 2; c++) begin
+      true_epoch[c] = n0 - SAMPLE_N_W'(5000 * (c + 1));
+      send_loss(c, generation[c], true_epoch[c], true_rate[c]);
+    end
+    engine_ready <= 1'b1;
+    answer_jobs(6, 30_000_000);
+    wait_idle();
+    check(jobs_seen.size() == 6, $sformatf("%0d searches, expected the host job, 3 and 2", jobs_seen.size()));
+    for (int c = 0; c < 2; c++) begin
+      sample_n_t previous;
+      previous = n0 - 1;
+      count = 0;
+      for (int nth = 0; job_of(c, nth) >= 0; nth++) begin
+        k = job_of(c, nth);
+        count++;
+        check(job_window[k] > previous, $sformatf(
+              "channel %0d search %0d on a window at %0d, not after the failed one at %0d",
+              c,
+              nth,
+              job_window[k],
+              previous
+              ));
+        check(!job_waited[k] && !is_full(jobs_seen[k]), $sformatf(
+              "channel %0d search %0d: waited %0d, blocks %0d to %0d",
+              c,
+              nth,
+              job_waited[k],
+              jobs_seen[k].first_block,
+              jobs_seen[k].last_block
+              ));
+        previous = job_window[k];
+      end
+      check(count == ((c == 0) ? 3 : 2), $sformatf("channel %0d searched %0d times", c, count));
+    end
+    count = 0;
+    for (int j = first_seen; j < lane_seen.size(); j++) begin
+      if (lane_seen[j].channel == 0) check(lane_seen[j].payload.op == CMD_STOP, "channel 0 is only stopped");
+      if (lane_seen[j].channel == 1 && lane_seen[j].payload.op == CMD_START) count++;
+    end
+    check(!status.active[0] && !dut.allocated[0], "channel 0 released after its last retry");
+    check(status.active[1] && count == 1, $sformatf("channel 1 restarted %0d times after its retry", count));
+    check(block_misses == 0, $sformatf("%0d searches missed the channel's code phase", block_misses));
+    check(reuse_misses == 0, $sformatf("%0d reuse jobs found no frozen window", reuse_misses));
+
+    $display("%s: stop of a channel whose reuse job waits for the engine", name);
+    generation[2] = dut.gen[2];
+    true_epoch[2] = frozen_last_n0 - 5000;
+    k = jobs_seen.size();
+    first_seen = lane_seen.size();
+    send_loss(2, generation[2], true_epoch[2], true_rate[2]);
+    @(posedge clk iff dut.reacq_pick);
+    engine_ready <= 1'b0;
+    while (!acq_jobs.valid) @(posedge clk);
+    send_cmd(blank_cmd(HOST_CMD_STOP, 2));
+    wait_cycles(40);
+    check(status.reacq_pending[2] == 1'b0, "stop clears the request");
+    engine_ready <= 1'b1;
+    while (jobs_seen.size() == k) @(posedge clk);
+    check(jobs_seen[k].channel == 2 && !jobs_seen[k].new_snapshot && jobs_seen[k].gen == generation[2],
+          "the queued reuse job goes to the engine with the old generation");
+    answered = k;
+    answer_jobs(k + 1, 200_000);
+    wait_idle();
+    check(jobs_seen.size() == k + 1, "no retry after the stop");
+    check(lane_seen.size() == first_seen + 1 && lane_seen[first_seen].payload.op == CMD_STOP,
+          "the stale result starts nothing");
+
+    $display("%s: generation change between the freeze and the result", name);
+    generation[3] = dut.gen[3];
+    true_epoch[3] = sample_now - 10;
+    fails_left[3] = 1;
+    k = jobs_seen.size();
+    send_loss(3, generation[3], true_epoch[3], true_rate[3]);
+    while (jobs_seen.size() == k) @(posedge clk);
+    engine_ready <= 1'b0;
+    while (freeze_samples.size() == 0 || freeze_samples[freeze_samples.size()-1] < jobs_taken[k]) @(posedge clk);
+    send_cmd(blank_cmd(HOST_CMD_STOP, 3));
+    host_start(3, 1'b1, generation[3], 0);
+    first_seen = lane_seen.size();
+    answered   = k;
+    engine_ready <= 1'b1;
+    answer_jobs(k + 1, 200_000);
+    wait_idle();
+    wait_cycles(2000);
+    check(jobs_seen.size() == k + 1, $sformatf(
+          "%0d searches after a stale failed result, expected none", jobs_seen.size() - k - 1));
+    check(status.active[3] && lane_seen.size() == first_seen, "the restarted channel keeps running");
+    check(status.reacq_pending == '0, $sformatf("bitmap %h left", status.reacq_pending));
+    check(late_starts == 0, $sformatf("%0d late starts", late_starts));
   endtask
 
   // Test: host commands, including a rate write
@@ -1005,7 +1432,14 @@ module tb_mgr;
     acq_results.valid = 1'b0;
     acq_results.data = '0;
     handoff_cfg = '0;
-    reacq_cfg = '{coarse_bins: 4'd3, noncoh_count: 3'd1, power_shift: 5'd2, retries: 4'd0, t1: 16'h0300, t2: 16'h0180};
+    reacq_cfg = '{
+        coarse_bins: 4'd3,
+        noncoh_count: 3'd1,
+        power_shift: 5'd2,
+        retries: 4'd0,
+        t1: 16'h0300,
+        t2: 16'h0180
+    };
     do_reset();
     clear_seen();
     case (name)
@@ -1013,9 +1447,23 @@ module tb_mgr;
       "mgr_handoff": test_handoff_exact();
       "mgr_result_handoff": test_handoff();
       "mgr_handoff_burst": test_handoff_burst();
-      "mgr_reacq_all": test_reacq_all();
+      "mgr_reacq_all": begin
+        model_waits = 1'b1;
+        test_reacq_all();
+      end
       "mgr_reacq_stop": test_reacq_stop();
-      "mgr_reacq_capture": test_reacq_capture();
+      "mgr_reacq_capture": begin
+        model_waits = 1'b1;
+        test_reacq_capture();
+      end
+      "mgr_reacq_share": begin
+        model_waits = 1'b1;
+        test_reacq_share();
+      end
+      "mgr_reacq_retry": begin
+        model_waits = 1'b1;
+        test_reacq_retry();
+      end
       "mgr_commands": test_commands();
       "mgr_reset": test_reset();
       default: check(1'b0, $sformatf("unknown test '%s'", name));

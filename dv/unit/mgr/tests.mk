@@ -39,3 +39,11 @@ mgr_reacq_capture_SEEDS := amber
 TESTS += mgr_reset
 mgr_reset_BENCH := mgr
 mgr_reset_SEEDS := amber
+
+TESTS += mgr_reacq_share
+mgr_reacq_share_BENCH := mgr
+mgr_reacq_share_SEEDS := amber birch
+
+TESTS += mgr_reacq_retry
+mgr_reacq_retry_BENCH := mgr
+mgr_reacq_retry_SEEDS := amber birch
