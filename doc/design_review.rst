@@ -194,10 +194,12 @@ were found while the units were built and that the specification records.
        the manager knows the window's n0 only when the capture was complete as the job was taken. The
        predicted phase of a narrow three-block search does not hold for a later window.
      - minor
-     - The manager asks for a narrow search only when no job or antenna change has disturbed the
-       capture for the job's snapshots, and searches every code block otherwise. Back-to-back
-       reacquisitions therefore take about 40 passes per coarse bin and snapshot.
-     - ``mgr_reacq_all`` (against an engine model that takes each job at once), ``top_reacq`` (long)
+     - The engine reports its frozen window (n0 and antenna) and its capture to the manager. A
+       channel lost before the frozen window is searched narrowly on it, and any other channel waits
+       in the manager until the engine reports a complete capture, which its job freezes at the take.
+       Back-to-back reacquisitions therefore take 3 passes per coarse bin and snapshot.
+     - ``mgr_reacq_all``, ``mgr_reacq_capture`` and ``mgr_reacq_share`` (against a two-bank engine
+       model), ``top_reacq`` (long)
    * - R3-4
      - The carrier filter clears ``acc_accel`` when the coherent interval changes instead of rescaling
        it, which leaves a transient under acceleration. A loop narrowed from 10 Hz at 10 ms to 0.5 Hz at

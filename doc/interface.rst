@@ -215,21 +215,25 @@ and the outcome. Where the order is free, the table says so.
    * - Reacquisition search and the head of the host job queue, both waiting for the acquisition
        engine
      - The reacquisition search goes first. A host job leaves the queue only in a cycle in which the
-       engine is ready, and pending channels are served round-robin, starting after the channel served
-       last.
+       engine is ready and no channel is pending, also one that waits for a new capture. Eligible
+       channels are served round-robin, starting after the channel served last.
    * - Loss events of several channels at once
      - A current loss of a channel with the reacquire bit sets that channel's pending bit, so no
-       request is lost, and every such channel is searched once and then restarted or released. A
-       channel without the bit is released with a ``RELEASED`` event.
+       request is lost. Every channel lost before the engine's frozen window is searched on that
+       window, and the others on the next complete capture, which they then share. A channel is then
+       restarted, or after a fail searched again on a later window up to
+       ``REACQ_SEARCH.RETRIES`` times, and released after the last fail. A channel without the bit
+       is released with a ``RELEASED`` event.
    * - Loss event of a channel whose reacquisition request waits or whose search runs
      - A loss event counts only when its generation is the channel's, the channel is active and no
        decision changes the generation in the same cycle. Otherwise it is stale and dropped. The loop
        engine sends one loss event per generation, because a lost channel stays lost until its next
        INIT.
    * - STOP or RELEASE of a channel while its reacquisition request waits or its search runs
-     - The command raises the generation and clears the pending and searching bits. A waiting request
-       is never searched, and a channel stopped during its search is never restarted. The search result
-       is stale and is only reported as a ``RESULT`` event.
+     - The command raises the generation and clears the pending, searching and wait bits and the
+       retry count. A waiting request is never searched, and a channel stopped during its search, or
+       while its search job waits for the engine, is never restarted or searched again. The search
+       result is stale and is only reported as a ``RESULT`` event.
    * - Events from the result, loss and decision sources in one cycle
      - Each source has a one-event holding register, and the holding registers enter the event queue one
        per cycle, losses first. An event that finds its holding register full is dropped and counted in

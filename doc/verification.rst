@@ -209,9 +209,22 @@ Tests
      - Eight results for the channels of one lane, none late, 49 samples apart in survey and 21 in lite
    * - ``mgr_reacq_all``
      - Every channel loses lock at once and is searched once, then restarted or released, the prediction
-       inside the searched blocks, narrow searches only with a fresh window, events queued or dropped
+       inside the searched blocks, every search narrow, at most one window frozen for the first
+       search and one for each antenna, events queued or dropped
    * - ``mgr_reacq_stop``
      - Stop and release while the request waits and while the search runs, stale results dropped
+   * - ``mgr_reacq_capture``
+     - A reacquisition of two snapshots after a host job that waited for its capture waits in the
+       manager for the next complete capture and searches it narrowly
+   * - ``mgr_reacq_share``
+     - Channels lost before the frozen window get reuse jobs with three blocks around the bench's own
+       prediction for its n0, and every block at an age of 2^24 samples and more. A channel lost after
+       the window (in the middle of a capture) waits for the capture. A window replaced before the take
+       turns the reuse job into a full new-snapshot search
+   * - ``mgr_reacq_retry``
+     - Two retries on windows that start after the failed ones, shared by two channels, release after
+       the last fail, a stop while a reuse job waits for the engine, a generation change between the
+       freeze and the result
    * - ``mgr_reset``
      - Reset with commands, jobs and a reacquisition in flight, ports low in reset and in the first
        cycle after it
@@ -346,6 +359,11 @@ Invariants and corner cases
      - ``acq_coarse_edge``, ``acq_bin_480hz``, ``acq_backend_edge``
    * - Loss of lock on every channel at once with reacquisition set
      - ``mgr_reacq_all``, ``top_reacq``
+   * - Loss of lock in the middle of a capture, and a frozen window replaced before a reuse job's take
+     - ``mgr_reacq_share``
+   * - A stop while a reuse job waits for the engine, and a generation change between a freeze and its
+       result
+     - ``mgr_reacq_retry``
    * - A stop or release while a reacquisition waits or its search runs
      - ``mgr_reacq_stop``, ``top_reacq_stop``
    * - A sync result for a channel restarted while its request is out

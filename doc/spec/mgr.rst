@@ -276,7 +276,7 @@ capturing bank fills with the antenna that is needed. Host jobs stay in the queu
 channel is pending or being predicted.
 
 The capture is complete for an antenna when the engine reports that its capturing bank holds at
-least N snapshots of that antenna. A capture only grows while the engine is idle and the hint
+least N snapshots of that antenna and the hint names that antenna. A capture only grows while the engine is idle and the hint
 names its antenna, so a capture complete when the channel is served is still complete when the
 engine takes the job, and the engine freezes the window that ends at the take. That window lies
 wholly after the previous freeze, so it starts after every window searched before.
@@ -314,12 +314,13 @@ Keeping the window of a reuse job
 
 A reuse job carries the window it was predicted for (n0(N) and antenna) beside it up to the job
 port. The engine freezes only while it resolves a job it has taken, and between the service of a
-channel and the take of its job no other job is offered, so the reported window normally cannot
-change in that time. If it does change while the reuse job waits on ``acq_jobs`` (or before it gets
-there), the job is offered no further in that form. It becomes a full search with a new snapshot:
-``new_snapshot`` = 1 and every code block, with the same Doppler, channel and generation. The
-bound checker asserts that a reuse job is only taken while the reported window is the one it was
-predicted for (``a_reuse_window``).
+channel and the take of its job no other job is offered, so the reported window cannot change in
+that time. If it has changed all the same when the job reaches the job port, the job is not
+offered in that form. It becomes a full search with a new snapshot: ``new_snapshot`` = 1 and
+every code block, with the same Doppler, channel and generation. A job once offered is held
+unchanged until the engine takes it, as the handshake requires. The bound checker asserts that a
+reuse job is only offered while the reported window is the one it was predicted for
+(``a_reuse_window``).
 
 Results and retries
 ~~~~~~~~~~~~~~~~~~~
@@ -438,8 +439,9 @@ test                    what it checks
                         queued or counted as dropped
 ``mgr_reacq_stop``      stop and release while the request waits and while the search runs,
                         stale results dropped
-``mgr_reacq_capture``   a reacquisition after a host job that waited for two snapshots waits in
-                        the manager until the capture after that job's freeze is complete
+``mgr_reacq_capture``   a reacquisition of two snapshots after a host job that waited for two
+                        snapshots waits in the manager until the capture after that job's freeze
+                        is complete, then searches it narrowly
 ``mgr_reacq_share``     channels lost before the frozen window get reuse jobs with narrow blocks
                         for its n0, a channel lost after it (also in the middle of a capture)
                         waits for the next capture, the window changed before the take of a reuse
@@ -453,8 +455,8 @@ test                    what it checks
 ======================  ======================================================================
 
 The manager alone was synthesized for the survey build at the slow corner, and it met the
-3,055 ps clock with 86 ps of slack. That run came before the half-cell handoff and the capture
-start of a waiting job, and neither change has been synthesized since. The structural check finds
+3,055 ps clock with 86 ps of slack. That run came before the half-cell handoff and the shared
+reacquisition window with its retries, and neither change has been synthesized since. The structural check finds
 no latch, loop, undriven or multiply driven net and no read past the end of an array in the manager
 or the register file, in either build. The unit tests do not cover a real acquisition engine. The
 testbench's engine model keeps two banks, freezes the capturing bank at the take of a job that
