@@ -373,6 +373,20 @@ package kg_pkg;
     MGR_EVENT_NO_CHANNEL = 3'd4
   } mgr_event_e;
 
+  // Channel manager decisions
+  typedef enum logic [2:0] {
+    ACTION_NONE,
+    ACTION_START,
+    ACTION_STOP,
+    ACTION_MOVE,
+    ACTION_SETTINGS,
+    ACTION_RATES,
+    ACTION_PREDICT
+  } mgr_action_e;
+
+  // Samples from the command pipeline's take of a prediction to the sample it predicts for
+  localparam int MGR_PREDICT_AHEAD = 8;
+
   typedef struct packed {
     mgr_event_e  kind;
     channel_t    channel;
