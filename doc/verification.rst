@@ -146,7 +146,8 @@ Tests
        cycle after it
    * - ``acq_ctl_capture``, ``acq_ctl_freeze``
      - Capture following the hint, count restarts, waiting and freezing jobs, reuse of the frozen bank,
-       capture held while the array reads, against the testbench's own capture model
+       capture held while the array reads, and the frozen fields of the bank report, against the
+       testbench's own capture model
    * - ``acq_ctl_order``
      - Pass order and fields for wrapping block ranges, clamped counts and an even bin count
    * - ``acq_ctl_counters``

@@ -337,7 +337,8 @@ against it:
   floating-point arithmetic (within one unit),
 * every sample of every pass against the sample that the model's window says it must be,
 * every result against the model's n0, antenna and the stand-in's peaks, and
-* the freeze of a waiting job, within four cycles of the sample that completes its count.
+* the freeze of a waiting job, within four cycles of the sample that completes its count, and
+* the bank report's frozen fields at the first pass of every job, against the model's bank.
 
 .. list-table::
    :header-rows: 1

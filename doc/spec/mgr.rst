@@ -357,15 +357,16 @@ where m is 1 or, past the age limit above, the search covers all 40 blocks (s = 
 * the first window that starts at or after R is frozen at most 80 x N passes (its own length) plus
   one such interval after R,
 * every channel is then eligible to reuse that window or a later one, and the k searches are
-  issued back to back, and a result leaves the engine at most 2 passes after its last pass is
-  issued.
+  issued back to back, and a result leaves the engine at most 3 passes after its last pass is
+  issued (up to one pass in the array ahead of it, its own pass, and the back end's 32 x H + 1
+  cycles).
 
 The last restart therefore comes at most
 
-    T = 160 x N + (2k - 1) x s + 4 passes
+    T = 160 x N + (2k - 1) x s + 5 passes
 
 after R, plus the handoff of under 10 us. With s = 3 x B x N this is 160 x N + 3 x B x N x (2k - 1)
-+ 4 passes, for example 233 passes (29 ms) for k = 12 and B = N = 1, and 1,170 passes (146 ms) for
++ 5 passes, for example 234 passes (29 ms) for k = 12 and B = N = 1, and 1,171 passes (146 ms) for
 k = 24, B = 3 and N = 2. The bound holds when every channel still has a retry left. A channel is
 searched on at most (R - E) / (80 x N passes) + 2 windows that start before R, because windows
 are frozen at least 80 x N passes apart, so the retry count must cover that many failures.
