@@ -29,7 +29,7 @@ port                   direction  description
 ``loss_events``        in         loss of lock (``loss_event_t``), always accepted
 ``acq_jobs``           out        jobs to the acquisition engine (``acq_job_t``)
 ``acq_hint``           out        antenna of the next job (``acq_hint_t``)
-``acq_banks``          in         frozen window and capture of the acquisition engine (``acq_banks_t``)
+``acq_banks``          in         frozen window and capture of the engine (``acq_banks_t``)
 ``acq_results``        in         search results (``acq_result_t``)
 ``handoff_cfg``        in         spacings and loop settings of a channel started by a handoff
 ``reacq_cfg``          in         coarse bins, snapshots, power shift and thresholds of a
@@ -276,10 +276,11 @@ capturing bank fills with the antenna that is needed. Host jobs stay in the queu
 channel is pending or being predicted.
 
 The capture is complete for an antenna when the engine reports that its capturing bank holds at
-least N snapshots of that antenna and the hint names that antenna. A capture only grows while the engine is idle and the hint
-names its antenna, so a capture complete when the channel is served is still complete when the
-engine takes the job, and the engine freezes the window that ends at the take. That window lies
-wholly after the previous freeze, so it starts after every window searched before.
+least N snapshots of that antenna and the hint names that antenna. A capture only grows while the
+engine is idle and the hint names its antenna, so a capture complete when the channel is served is
+still complete when the engine takes the job, and the engine freezes the window that ends at the
+take. That window lies wholly after the previous freeze, so it starts after every window searched
+before.
 
 Prediction and code blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -291,12 +292,12 @@ the phase predicted for n + 8, less a few hundredths of a chip of code Doppler o
 because a snapshot lasts one nominal code period. The age of the loss is P - E.
 
 The searched code blocks are centred on the block of the predicted phase (modulo the build's block
-count) and widen with the age as the code uncertainty requires. The uncertainty is taken as 1 chip
-at the loss plus the code drift of a carrier error as wide as the widest narrow search spans (5.5 kHz
-for 11 coarse bins of 1 kHz, which is 3.6 chips per second at 1,540 carrier cycles per chip). Up
-to the age at which the handoff arithmetic's range ends, that is below 2.5 chips in survey and 4.7
-chips in lite, and a block spans 256 chips in both builds (32 in the layout build). One block on
-each side therefore covers it, and the rule has two steps.
+count) and widen with the age as the code uncertainty requires. The uncertainty is taken as 1
+chip at the loss plus the code drift of a carrier error as wide as the widest narrow search spans
+(5.5 kHz for 11 coarse bins of 1 kHz, which is 3.6 chips per second at 1,540 carrier cycles per
+chip). Up to the age at which the handoff arithmetic's range ends, that is below 2.5 chips in
+survey and 4.7 chips in lite, and a block spans 256 chips in both builds (32 in the layout build).
+One block on each side therefore covers it, and the rule has two steps.
 
 ========================================  ============================================
 age P - E, in samples                     code blocks searched
@@ -351,9 +352,9 @@ snapshot captures in 80 passes, and a search of 2m + 1 blocks takes s = (2m + 1)
 where m is 1 or, past the age limit above, the search covers all 40 blocks (s = 40 x B x N). Then
 
 * a waiting channel becomes eligible at most 80 x N + 2 passes after the previous freeze (the
-  capture, and up to 2 passes in which the array still reads the bank that starts capturing), and the
-  eligible channels ahead of it in the round-robin take at most (k - 1) x s passes, so successive
-  windows are frozen at most 80 x N + 2 + (k - 1) x s passes apart,
+  capture, and up to 2 passes in which the array still reads the bank that starts capturing),
+  and the eligible channels ahead of it in the round-robin take at most (k - 1) x s passes, so
+  successive windows are frozen at most 80 x N + 2 + (k - 1) x s passes apart,
 * the first window that starts at or after R is frozen at most 80 x N passes (its own length) plus
   one such interval after R,
 * every channel is then eligible to reuse that window or a later one, and the k searches are
@@ -463,13 +464,13 @@ test                    what it checks
                         that cycle
 ======================  ======================================================================
 
-The manager alone was synthesized for the survey build at the slow corner, and it met the
-3,055 ps clock with 86 ps of slack. That run came before the half-cell handoff and the shared
-reacquisition window with its retries, and neither change has been synthesized since. The structural check finds
+The manager alone was synthesized for the survey build at the slow corner, and it met the 3,055 ps
+clock with 86 ps of slack. That run came before the half-cell handoff and the shared reacquisition
+window with its retries, and neither change has been synthesized since. The structural check finds
 no latch, loop, undriven or multiply driven net and no read past the end of an array in the manager
 or the register file, in either build. The unit tests do not cover a real acquisition engine. The
-testbench's engine model keeps two banks, freezes the capturing bank at the take of a job that
-does not reuse the frozen one, and reports both banks as the engine does, so the choice of window
-and the predicted blocks are checked against the bank model. The recovery bound above is derived,
-not measured in the unit tests. The top-level tests ``top_reacq`` and ``top_reacq_stop`` run the
-manager with the real engine.
+testbench's engine model keeps two banks, freezes the capturing bank at the take of a job that does
+not reuse the frozen one, and reports both banks as the engine does, so the choice of window and the
+predicted blocks are checked against the bank model. The recovery bound above is derived, not
+measured in the unit tests. The top-level tests ``top_reacq`` and ``top_reacq_stop`` run the manager
+with the real engine.
