@@ -508,7 +508,10 @@ module kg_chan_mgr
           reacq_search[c]  <= 1'b1;
           reacq_wait[c]    <= 1'b0;
         end
-        if (predict_bounce && int'(predict_channel) == c && reacq_search[c] && gen[c] == predict_gen) begin
+        // A result of the same channel in this cycle takes precedence, so the channel is never both
+        // pending and released
+        if (predict_bounce && int'(predict_channel) == c && reacq_search[c] && gen[c] == predict_gen &&
+            !(search_done && int'(search_channel) == c)) begin
           reacq_pending[c] <= 1'b1;
           reacq_search[c]  <= 1'b0;
           reacq_wait[c]    <= 1'b1;
