@@ -752,22 +752,23 @@ other than the followed one the other value.
      - ``kg_chan_mgr``, lite (16 channels)
      - A channel waits for a reacquisition search, is searched or waits for release, never two at
        once (``a_pending_disjoint``, ``a_search_disjoint``, ``a_search_release``). It waits for or is
-       in a search only while it is active (``a_pending_active``, ``a_search_active``), and an active
-       channel is allocated (``a_active_allocated``)
+       in a search only while it is active (``a_pending_active``, ``a_search_active``), an active
+       channel is allocated (``a_active_allocated``), and its wait for a new capture is set only
+       while it is pending (``a_wait_pending``)
      - unbounded (PDR)
-     - pass, 20 s
+     - pass, 47 s
    * - ``kg_chan_mgr_wait``
      - ``kg_chan_mgr``, 1 lane of 4 channels
-     - As above, and a waiting reacquisition is picked before other channels are picked 4 times
+     - As above, and an eligible reacquisition is picked before other channels are picked 4 times
        (``a_reacq_wait``)
      - unbounded (PDR)
-     - pass, 20 s
+     - pass, 38 s
    * - ``kg_chan_mgr_release``
      - ``kg_chan_mgr``, lite
      - A release request waits only on an active channel (``a_release_active``, which the checker
        holds in ``a_pending_active``)
      - unbounded (PDR)
-     - pass, 15 s, after the fix described below (failed at step 10 before it)
+     - pass, 45 s, after the fixes described below (failed at step 10 before each)
    * - ``kg_code_fetch_m41_small``
      - ``kg_code_fetch_stream`` and its copy with mutant M41, 4 slots of 96 bits
      - Both copies give the same outputs (``a_same_outputs``), with equal storage and no buffer bit
@@ -775,11 +776,18 @@ other than the followed one the other value.
      - unbounded (k-induction, depth 1)
      - pass, 70 s
 
-The times come from runs of ``make formal`` on the shared 8-core machine. The synchronous FIFO and
-channel manager rows come from a run that took 172 s in all, 70 s of it in the channel manager's
-proofs, and the other rows from an earlier run that took 100 s. The wait proof took 138 s in another
-run under heavier load. The time of the asynchronous FIFO's proof depends on the load: it took 43 to
-99 s one bit wide in different runs, and 162 s two bits wide.
+The times come from runs of ``make formal`` on the shared 8-core machine. The synchronous FIFO row
+comes from a run that took 172 s in all, and the other rows but the channel manager's from an
+earlier run that took 100 s. The time of the asynchronous FIFO's proof depends on the load: it took
+43 to 99 s one bit wide in different runs, and 162 s two bits wide.
+
+The channel manager's rows come from a run of ``formal/run.sh`` after the shared reacquisition window
+was added. With that change, the owner, wait and release proofs first failed at step 10. A channel
+that was sent back to wait for a capture in the cycle in which a failed result of the same channel
+and generation came in was both pending and released. The engine never returns a result for a
+channel between its service and its job, but the proofs take any result, and the result now takes
+precedence. Before the change the three proofs took 70 s in all, and the wait proof 138 s in
+a run under heavier load.
 
 The order of the dump queue is proved for 12 cycles from reset only. An unbounded attempt by PDR
 had not finished after five minutes, and a bounded one by SMT reached step 11 in six. The bounded
