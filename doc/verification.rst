@@ -149,7 +149,8 @@ Tests
        cycle after it
    * - ``acq_ctl_capture``, ``acq_ctl_freeze``
      - Capture following the hint, count restarts, waiting and freezing jobs, reuse of the frozen bank,
-       capture held while the array reads, against the testbench's own capture model
+       capture held while the array reads, and the frozen fields of the bank report, against the
+       testbench's own capture model
    * - ``acq_ctl_order``
      - Pass order and fields for wrapping block ranges, clamped counts and an even bin count
    * - ``acq_ctl_counters``
@@ -215,9 +216,22 @@ Tests
      - Eight results for the channels of one lane, none late, 49 samples apart in survey and 21 in lite
    * - ``mgr_reacq_all``
      - Every channel loses lock at once and is searched once, then restarted or released, the prediction
-       inside the searched blocks, narrow searches only with a fresh window, events queued or dropped
+       inside the searched blocks, every search narrow, at most one window frozen for the first
+       search and one for each antenna, events queued or dropped
    * - ``mgr_reacq_stop``
      - Stop and release while the request waits and while the search runs, stale results dropped
+   * - ``mgr_reacq_capture``
+     - A reacquisition of two snapshots after a host job that waited for its capture waits in the
+       manager for the next complete capture and searches it narrowly
+   * - ``mgr_reacq_share``
+     - Channels lost before the frozen window get reuse jobs with three blocks around the bench's own
+       prediction for its n0, and every block at an age of 2^24 samples and more. A channel lost after
+       the window (in the middle of a capture) waits for the capture. A window replaced before the take
+       turns the reuse job into a full new-snapshot search
+   * - ``mgr_reacq_retry``
+     - Two retries on windows that start after the failed ones, shared by two channels, release after
+       the last fail, a stop while a reuse job waits for the engine, a generation change between the
+       freeze and the result
    * - ``mgr_reset``
      - Reset with commands, jobs and a reacquisition in flight, ports low in reset and in the first
        cycle after it
@@ -367,6 +381,11 @@ Invariants and corner cases
      - ``acq_coarse_edge``, ``acq_bin_480hz``, ``acq_backend_edge``
    * - Loss of lock on every channel at once with reacquisition set
      - ``mgr_reacq_all``, ``top_reacq``
+   * - Loss of lock in the middle of a capture, and a frozen window replaced before a reuse job's take
+     - ``mgr_reacq_share``
+   * - A stop while a reuse job waits for the engine, and a generation change between a freeze and its
+       result
+     - ``mgr_reacq_retry``
    * - A stop or release while a reacquisition waits or its search runs
      - ``mgr_reacq_stop``, ``top_reacq_stop``
    * - A sync result for a channel restarted while its request is out
@@ -805,22 +824,23 @@ other than the followed one the other value.
      - ``kg_chan_mgr``, lite (16 channels)
      - A channel waits for a reacquisition search, is searched or waits for release, never two at
        once (``a_pending_disjoint``, ``a_search_disjoint``, ``a_search_release``). It waits for or is
-       in a search only while it is active (``a_pending_active``, ``a_search_active``), and an active
-       channel is allocated (``a_active_allocated``)
+       in a search only while it is active (``a_pending_active``, ``a_search_active``), an active
+       channel is allocated (``a_active_allocated``), and its wait for a new capture is set only
+       while it is pending (``a_wait_pending``)
      - unbounded (PDR)
-     - pass, 20 s
+     - pass, 47 s
    * - ``kg_chan_mgr_wait``
      - ``kg_chan_mgr``, 1 lane of 4 channels
-     - As above, and a waiting reacquisition is picked before other channels are picked 4 times
+     - As above, and an eligible reacquisition is picked before other channels are picked 4 times
        (``a_reacq_wait``)
      - unbounded (PDR)
-     - pass, 20 s
+     - pass, 38 s
    * - ``kg_chan_mgr_release``
      - ``kg_chan_mgr``, lite
      - A release request waits only on an active channel (``a_release_active``, which the checker
        holds in ``a_pending_active``)
      - unbounded (PDR)
-     - pass, 15 s, after the fix described below (failed at step 10 before it)
+     - pass, 45 s, after the fixes described below (failed at step 10 before each)
    * - ``kg_code_fetch_m41_small``
      - ``kg_code_fetch_stream`` and its copy with mutant M41, 4 slots of 96 bits
      - Both copies give the same outputs (``a_same_outputs``), with equal storage and no buffer bit
@@ -838,6 +858,14 @@ all 20 proofs on the machine loaded about 19 deep on its 8 cores. It took 1,128 
 356 s of processor time as the prover counts it (5.9 minutes, of which the pick proof took 78 s, the
 job queue 48 s, the flush 13 s and the other new proofs 14 s), and every proof passed but the known
 failure.
+
+The channel manager's rows come from a run of ``formal/run.sh`` after the shared reacquisition window
+was added. With that change, the owner, wait and release proofs first failed at step 10. A channel
+that was sent back to wait for a capture in the cycle in which a failed result of the same channel
+and generation came in was both pending and released. The engine never returns a result for a
+channel between its service and its job, but the proofs take any result, and the result now takes
+precedence. Before the change the three proofs took 70 s in all, and the wait proof 138 s in
+a run under heavier load.
 
 The order of the dump queue is proved for 12 cycles from reset only. An unbounded attempt by PDR
 had not finished after five minutes, and a bounded one by SMT reached step 11 in six. The bounded

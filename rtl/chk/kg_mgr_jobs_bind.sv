@@ -1,8 +1,8 @@
 // Search job queue checker bind
 
-bind kg_mgr_jobs kg_mgr_jobs_chk #(
+bind kg_mgr_jobs kg_mgr_jobs_queue_chk #(
     .DEPTH(DEPTH)
-) u_jobs_chk (
+) u_jobs_queue_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .host_push    (host_jobs.valid && host_jobs.ready && queue_push_ready),

@@ -22,7 +22,6 @@ module kg_mgr_cmd
   localparam int LOAD_SAMPLES = (384 + 2 * CYCLES_PER_SAMPLE - 1) / CYCLES_PER_SAMPLE;
   localparam int PIPE_SAMPLES = (32 + CYCLES_PER_SAMPLE - 1) / CYCLES_PER_SAMPLE + 1;
   localparam int STOP_LEAD = 2;
-  localparam int PREDICT_AHEAD = 8;
   localparam int MOVE_MIN_AHEAD = 64;
   localparam int DELTA_W = 24;
   // A MOVE holds the lane's command register until it applies, so its lead is kept short
@@ -210,7 +209,7 @@ module kg_mgr_cmd
       HOST_CMD_START: s0_lead = SAMPLE_N_W'(FETCH_SAMPLES);
       HOST_CMD_STOP, HOST_CMD_RELEASE: s0_lead = SAMPLE_N_W'(STOP_LEAD);
       HOST_CMD_MOVE, HOST_CMD_LOOP: s0_lead = '0;
-      default: s0_lead = SAMPLE_N_W'(PREDICT_AHEAD);
+      default: s0_lead = SAMPLE_N_W'(MGR_PREDICT_AHEAD);
     endcase
   end
 

@@ -47,3 +47,11 @@ mgr_reset_SEEDS := amber
 TESTS += mgr_credit_full
 mgr_credit_full_BENCH := mgr
 mgr_credit_full_SEEDS := amber birch
+
+TESTS += mgr_reacq_share
+mgr_reacq_share_BENCH := mgr
+mgr_reacq_share_SEEDS := amber birch
+
+TESTS += mgr_reacq_retry
+mgr_reacq_retry_BENCH := mgr
+mgr_reacq_retry_SEEDS := amber birch
