@@ -65,10 +65,9 @@ module kg_async_fifo_flush_formal #(
     if (!wr_started || !rd_started) assume (!wr_rst_n && !rd_rst_n);
   end
 
-  // Start a flush or reset on a side only while that side is out of a handshake
-  // A request raised in a handshake can be taken as answered by an acknowledgment still on its
-  // way, so the other side may miss it. Without this rule the proof fails, which
-  // formal/known.txt records. A flush or reset can be held for any time once started.
+  // Start a flush or reset on a side only while that side is out of a handshake, with FRESH_FLUSH
+  // Without FRESH_FLUSH a flush or reset may start in any cycle, inside a handshake or in its tail.
+  // A flush or reset can be held for any time once started.
   always_ff @(posedge wr_clk) wr_held <= !wr_rst_n;
   always_ff @(posedge rd_clk) rd_held <= !rd_rst_n || rd_flush;
 
@@ -104,9 +103,8 @@ module kg_async_fifo_flush_formal #(
 
   // Follow the marked write through flushes on both sides
   // A flush of the write side ends its stream. The word is old, and must never be read
-  // again, once the read side also sees a request of either side after that. The tail of
-  // an earlier handshake does not count, since the read side may still read the stream
-  // until it sees the new request.
+  // again, once the read side also sees a flush of either side after that. The read side
+  // may still read the stream until it sees the new flush.
   always_ff @(posedge wr_clk) begin
     if (!wr_started) begin
       watch_armed   <= 1'b0;
@@ -124,7 +122,7 @@ module kg_async_fifo_flush_formal #(
       watch_old  <= 1'b0;
       watch_read <= 1'b0;
     end else begin
-      if (watch_flushed && (!rd_rst_n || u_fifo.rd_request || u_fifo.rd_peer_request)) begin
+      if (watch_flushed && (!rd_rst_n || u_fifo.rd_flushing || u_fifo.rd_peer_flushing)) begin
         watch_old <= 1'b1;
       end
       if (read && rd_data) watch_read <= 1'b1;

@@ -11,6 +11,7 @@ module kg_async_fifo_chk #(
     input logic               wr_full,
     input logic               wr_request,
     input logic               wr_peer_acknowledge,
+    input logic               wr_peer_valid,
     input logic [LEVEL_W-1:0] wr_pointer,
     input logic [LEVEL_W-1:0] wr_gray,
     input logic               wr_valid,
@@ -20,8 +21,10 @@ module kg_async_fifo_chk #(
     input logic               rd_busy,
     input logic               rd_flush,
     input logic               rd_request,
+    input logic               rd_flushing,
     input logic               rd_peer_acknowledge,
-    input logic               rd_peer_request,
+    input logic               rd_peer_valid,
+    input logic               rd_peer_flushing,
     input logic               rd_pop,
     input logic [LEVEL_W-1:0] rd_level,
     input logic [LEVEL_W-1:0] rd_pointer,
@@ -43,15 +46,26 @@ module kg_async_fifo_chk #(
   a_rd_flush_zero :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_rst_n && rd_busy |=> rd_pointer == '0);
 
-  // Hold a request until it is acknowledged
+  // Hold a request until it is acknowledged, through a reset too
   a_wr_request_held :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_rst_n && wr_request && !wr_peer_acknowledge |=> wr_request);
+  assert property (@(posedge wr_clk) wr_request && !(wr_rst_n && wr_peer_valid && wr_peer_acknowledge) |=> wr_request);
 
   a_rd_request_held :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_rst_n && rd_request && !rd_peer_acknowledge |=> rd_request);
+  assert property (@(posedge rd_clk) rd_request && !(rd_rst_n && rd_peer_valid && rd_peer_acknowledge) |=> rd_request);
 
   a_rd_flush_request :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_rst_n && rd_flush |=> rd_request);
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_flush |=> rd_flushing);
+
+  // Raise a request only with the last acknowledgment seen low
+  a_wr_request_fresh :
+  assert property (@(posedge wr_clk) !wr_request ##1 wr_request |-> $past(
+      wr_peer_valid && !wr_peer_acknowledge
+  ));
+
+  a_rd_request_fresh :
+  assert property (@(posedge rd_clk) !rd_request ##1 rd_request |-> $past(
+      rd_peer_valid && !rd_peer_acknowledge
+  ));
 
   // Never write a full FIFO or pop an empty one
   a_no_write_full :
@@ -94,7 +108,7 @@ module kg_async_fifo_chk #(
       rd_read |-> rd_data == copy[read_count[LEVEL_W-2:0]]);
 
   // Number each write by the write side's flush cycles before it
-  // The read side takes every word numbered below the count it sees at a request of either side
+  // The read side takes every word numbered below the count it sees at a flush of either side
   // as old, so a word written before a flush and read after it fails.
   int unsigned wr_flushes;
   int unsigned copy_flushes[DEPTH];
@@ -107,26 +121,12 @@ module kg_async_fifo_chk #(
   end
 
   always_ff @(posedge rd_clk) begin
-    if (!rd_rst_n || rd_request || rd_peer_request) rd_oldest <= wr_flushes;
+    if (!rd_rst_n || rd_flushing || rd_peer_flushing) rd_oldest <= wr_flushes;
   end
 
   a_fresh_read :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
       rd_read |-> copy_flushes[read_count[LEVEL_W-2:0]] >= rd_oldest);
-
-  // Start a flush or reset on a side only out of a handshake, as the flush proof assumes
-  // Both flags start set, so the reset at power-up is not taken as a new one.
-  logic wr_held = 1'b1;
-  logic rd_held = 1'b1;
-
-  always_ff @(posedge wr_clk) wr_held <= !wr_rst_n;
-  always_ff @(posedge rd_clk) rd_held <= !rd_rst_n || rd_flush;
-
-  a_wr_reset_idle :
-  assert property (@(posedge wr_clk) !wr_rst_n && !wr_held |-> !wr_busy);
-
-  a_rd_flush_idle :
-  assert property (@(posedge rd_clk) (!rd_rst_n || rd_flush) && !rd_held |-> !rd_busy);
 
   c_flush_done :
   cover property (@(posedge rd_clk) disable iff (!rd_rst_n) $fell(rd_busy));
