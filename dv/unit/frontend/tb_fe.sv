@@ -18,6 +18,7 @@ module tb_fe;
   `include "fe_agc_blanking.svh"
   `include "fe_decimator.svh"
   `include "fe_blank_runtime.svh"
+  `include "fe_reset_tail.svh"
 
   // Stop when +test names no test of this testbench
   initial begin
@@ -30,7 +31,8 @@ module tb_fe;
       "fe_agc_settle",
       "fe_agc_blanking",
       "fe_decimator",
-      "fe_blank_runtime":
+      "fe_blank_runtime",
+      "fe_reset_tail":
       ;
       default: $fatal(1, "tb_fe: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase

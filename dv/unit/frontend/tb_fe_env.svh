@@ -205,7 +205,7 @@ task automatic reset_antenna(input int antenna, input int cycles);
   ant_rst_n[antenna] <= 1'b0;
   #1;
   realign_stream(antenna, log_code[antenna].size());
-  if (antenna == 0 && NA > 1) realign_stream(NA - 1, log_code[NA-1].size(), cycles + 4 * HANDSHAKE_BOUND);
+  if (antenna == 0 && NA > 1) realign_stream(NA - 1, log_code[NA-1].size(), cycles + 4 * handshake_bound);
   repeat (cycles) @(posedge ant_clk[antenna]);
   ant_rst_n[antenna] <= 1'b1;
   #1;
@@ -267,8 +267,11 @@ bit          track_antenna[NA];
 longint      old_next     [NA];
 longint      continue_until[NA];
 
-function automatic void realign_stream(input int antenna, input longint floor_index,
-                                       input int bound = HANDSHAKE_BOUND);
+int          handshake_bound = HANDSHAKE_BOUND;
+longint      slowest_start[NA];
+
+function automatic void realign_stream(input int antenna, input longint floor_index, input int bound = -1);
+  if (bound < 0) bound = handshake_bound;
   old_next[antenna] = track_next[antenna];
   continue_until[antenna] = cycle_count + 16;
   track_next[antenna] = -1;
@@ -301,6 +304,9 @@ function automatic void align(input int antenna);
   check(allow_drops[antenna] || found_index <= reset_ceiling[antenna],
         $sformatf("antenna %0d: first sample %0d after reset ended at %0d, over the bound", antenna, found_index,
                   reset_floor[antenna]));
+  if (found_index - reset_floor[antenna] > slowest_start[antenna]) begin
+    slowest_start[antenna] = found_index - reset_floor[antenna];
+  end
   first_index[antenna] = found_index;
   first_n[antenna] = current_n - ALIGN_LEN + 1;
   last_index[antenna] = found_index + ALIGN_LEN - 1;

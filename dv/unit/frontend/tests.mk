@@ -39,3 +39,7 @@ fe_decimator_SEEDS := amber birch
 TESTS += fe_blank_runtime
 fe_blank_runtime_BENCH := fe
 fe_blank_runtime_SEEDS := amber birch
+
+TESTS += fe_reset_tail
+fe_reset_tail_BENCH := fe
+fe_reset_tail_SEEDS := amber birch
