@@ -69,6 +69,10 @@ Tests
    * - ``fe_reset_domains``
      - Each domain's reset alone in mid-traffic, a one-cycle core reset, no stale sample, a sample in the
        first cycle after each reset
+   * - ``fe_reset_tail``
+     - One-cycle resets of the core and of each antenna swept over the last four sample cycles of a FIFO
+       flush handshake started by the same or the other side, no stale sample and the first sample
+       within 12 sample cycles of each reset
    * - ``fe_realign``
      - Antenna 0 reset re-pairing antenna 1, realignment events and counts
    * - ``fe_rate_offset``
@@ -377,6 +381,8 @@ Invariants and corner cases
      - ``timing_mark``, ``top_time_mark``
    * - A blanking threshold written inside a sample
      - ``fe_blank_runtime``
+   * - A one-cycle reset of either side of a sample FIFO in the last cycles of a flush handshake
+     - ``fe_reset_tail``, ``kg_async_fifo_flush_free``
    * - A push into a full job queue
      - ``mgr_job_refuse``, ``top_job_queue``
    * - A code epoch on the measurement sample
@@ -851,33 +857,43 @@ had not finished after 240 s with a limit of 5 million nodes. A state that needs
 to reach, such as both lane queues and both batches full while an earlier batch drains, is
 therefore left to ``a_dump_order`` in simulation.
 
-The flush proof of the asynchronous FIFO lets both resets and the read-side flush go up and down at
-any time after the first reset, with two free clocks. It follows one write, marked as the only one
-in the stream, and counts writes and reads since each side last left a handshake. The write is old
-once the write side has been in a handshake after it and the read side has then seen a request of
-either side, and an old write must never be read. A read side still in the tail of an earlier
-handshake has not seen the new flush, so it may still read the stream. PDR had not finished the
-proof after 400 s, with pointer and storage invariants added to help it, so it is bounded at 32
-steps of the two clocks together, which is about 16 cycles of the faster clock and holds one whole
-handshake with writes and reads around it. BMC by ABC took 45 s to step 32 and 97 s to step 35 in
-a run of its own on the loaded machine.
+The flush proofs of the asynchronous FIFO let both resets and the read-side flush go up and down at
+any time after the first reset, with two free clocks. The request and acknowledgment registers and
+the synchronizers start from any value, so the proofs also cover a power-up from an unknown
+handshake. The harness follows one write, marked as the only one in the stream, and counts writes
+and reads since each side last left a handshake. The write is old once the write side has been in a
+handshake after it and the read side has then seen a flush of either side, pending or requested, and
+an old write must never be read. A read side that has not yet seen the new flush may still read the
+stream. PDR had not finished the proof after 400 s, with pointer and storage invariants added to
+help it, so it is bounded at 32 steps of the two clocks together, which is about 16 cycles of the
+faster clock. That depth holds one whole handshake with writes and reads around it, and the earlier
+design's failure at step 25 shows that it reaches a flush in the tail of a handshake. The depth is
+not shown to reach every state of the harness, and the fixed handshake takes a few cycles longer. ``kg_async_fifo_flush`` adds the rule that a flush
+or reset starts only while its side is out of a handshake, and ``kg_async_fifo_flush_free`` drops
+it, so a reset or flush may start in any cycle. The free proof is the one that covers the fault
+below, and the rule-bound one is kept as the faster check of the plain case.
 
-Without the rule on when a flush may start, the proof fails at step 25
-(``kg_async_fifo_flush_free``, listed in ``formal/known.txt``). In its trace the read side raises
-a one-cycle flush while it still sees the write side's acknowledgment of the handshake before. It
-takes that acknowledgment as the answer to the new request and drops the request on its next
-cycle, before the write side has seen it. The read side then leaves the handshake at once and reads
-a word written before its flush. A read-side reset in the same window fails the same way, because
-the reset clears the read side's synchronizers while the old acknowledgment is still on its way.
-The write side's reset has the same structure, and was not tried on its own.
-The front end holds each flush of antenna 1 for the whole handshake of antenna 0's FIFO, which is
-longer than the acknowledgment's return, so only a reset shorter than that return, raised in the
-last cycles of a handshake, can meet the fault there. The specification's claim that even a
-one-cycle reset completes the whole handshake does not hold in that window. The design was not
-changed. ``a_wr_reset_idle`` and ``a_rd_flush_idle`` flag every start of a reset or flush inside a
-handshake in simulation, and ``a_fresh_read`` checks that no word older than the last flush seen by
-the read side is read. All three held in the 72 runs of the nine front-end tests, in both builds
-under the simulator and Verilator.
+The free proof failed at step 25 on the earlier design. In its trace the read side raises a
+one-cycle flush while it still sees the write side's acknowledgment of the handshake before. It took
+that acknowledgment as the answer to the new request and dropped the request on its next cycle,
+before the write side had seen it, then left the handshake and read a word written before its
+flush. The fix has two parts. A side raises a new request only once it sees the last acknowledgment
+low, and a flush or reset that comes earlier stays pending. A reset no longer clears the request or
+the acknowledgment, so a one-sided reset never drops them out of turn. Each synchronizer carries a
+constant one beside the handshake bits, and a side acts on the peer's bits only once that one has
+come through after a reset. A first attempt that only added the pending rule, with the request and
+the synchronizers cleared by reset, failed the free proof at step 27. In that trace a write-side
+reset dropped a request that was still on its way, and the acknowledgment of the old request then
+answered the new one. This is why the request must survive the reset. The free proof passes on the
+fixed design, and ``fe_reset_tail`` failed on the earlier design under the simulator, in both
+builds on ``amber``, and passes on the fixed one. ``a_fresh_read`` checks in simulation that no
+word older than the last flush seen by the read side is read, and ``a_wr_request_fresh`` and
+``a_rd_request_fresh`` that a request is raised only with the last acknowledgment seen low.
+
+Because the request and acknowledgment registers hold their value through a reset, a four-state
+simulation that starts them unknown does not resolve them. The front-end and top-level benches start
+the front end from random values (``fe_RANDOM_INIT`` and ``top_RANDOM_INIT``), and the proofs cover
+every starting value.
 
 The acquisition control proof drives ``kg_acq_ctrl`` and ``kg_acq_snapshot`` together, with jobs,
 samples, hints, the array's handshakes and the engine's enable free, so the freeze and the capture
@@ -948,11 +964,11 @@ guarantees in simulation:
    * - ``kg_async_fifo`` (``_depth4``)
      - Both resets are released together once, and the read side never flushes
      - ``fe_reset_domains`` only
-   * - ``kg_async_fifo`` (``_flush``)
-     - Both resets are held until each side has seen a clock edge. Later a reset of either side, or
-       a flush of the read side, starts only while that side is out of a handshake, and can then be
-       held for any time
-     - ``a_wr_reset_idle``, ``a_rd_flush_idle``
+   * - ``kg_async_fifo`` (``_flush``, ``_flush_free``)
+     - Both resets are held until each side has seen a clock edge. In ``_flush`` only, a later reset
+       of either side, or a flush of the read side, starts only while that side is out of a handshake
+     - Not checked by an assertion. The power-up rule is the integrator's, and ``_flush_free`` needs
+       no rule on when a flush starts
    * - ``kg_acq_ctrl``
      - A sample comes at most every other cycle. The array finishes only passes it has taken and
        holds at most three passes of a bank
@@ -1029,8 +1045,7 @@ with a push did not fail ``a_drain_step`` in ``mgr_job_refuse``, ``mgr_handoff_b
 shown to fail in simulation.
 
 A proof that fails on a known design fault is listed in ``formal/known.txt``, and
-``formal/run.sh`` then reports it as a known failure without failing the target. The list holds
-``kg_async_fifo_flush_free`` (see above).
+``formal/run.sh`` then reports it as a known failure without failing the target. The list is empty.
 ``kg_chan_mgr_release`` failed until the fault it found was fixed. In its trace the host releases
 channel 4 while a reacquisition search of that channel is running, and the release is decided in the
 same cycle in which the result unit checks the returned failed search (``RESULT_DECIDE``) against
@@ -1040,8 +1055,7 @@ manager would have released it a second time. The manager now marks a channel fo
 failed search only while the channel's searching bit is still set, which the host's command clears.
 The proof passes on the fixed manager. No simulation test reaches this race.
 
-These were not proved: the asynchronous FIFO across a flush beyond 32 steps, or with a flush that
-starts inside a handshake (which fails), progress within a bound for the asynchronous FIFO and the
+These were not proved: the asynchronous FIFO across flushes beyond 32 steps, progress within a bound for the asynchronous FIFO and the
 dump queue, the dump queue's order beyond 12 cycles, the synchronizer's search bound of the
 specification, and a bound in cycles on the code fetch's picks. The round-robin proof copies the
 code generator's pointer rule into its harness, so a change to that rule is caught there only by

@@ -81,8 +81,8 @@ Port               Direction  Meaning
 ``rd_data``        out        Head of the FIFO
 ``rd_level``       out        Entries seen by the read side, zero while busy
 ``rd_busy``        out        The read side is in a flush handshake
-``rd_peer_flush``  out        The write side's flush request, as seen by the
-                              read side
+``rd_peer_flush``  out        The write side's flush, pending or requested, as
+                              seen by the read side
 ``rd_overflow``    out        One-cycle pulse on the read clock per sample
                               dropped at a full FIFO
 =================  =========  =================================================
@@ -147,19 +147,30 @@ apart.
 Resets
 ------
 
-Each domain has its own synchronous reset. A reset of one side of a FIFO
-raises a flush request on that side. The other side, once it sees the request
-through its synchronizers, sets its own pointer to zero and answers with an
-acknowledgment. The request drops when the acknowledgment is seen, and the
-acknowledgment drops when the request is seen to drop. While any of these
-four signals is up on a side, as seen from that side, the side holds its
-pointer at zero and neither writes nor reads. Because the request is a
-register that stays up until it is acknowledged, even a one-cycle reset
-completes the whole handshake. Samples that arrive during the handshake are
-discarded and are not counted as overflows.
+Each domain has its own synchronous reset. A reset of one side of a FIFO, or a
+read-side flush, raises a flush request on that side. The other side, once it
+sees the request through its synchronizers, sets its own pointer to zero and
+answers with an acknowledgment. The request drops when the acknowledgment is
+seen, and the acknowledgment drops when the request is seen to drop. While a
+side has a flush pending or requested, or sees one from the other side, or
+while an acknowledgment is up in either direction as seen from that side, the
+side holds its pointer at zero and neither writes nor reads. Samples that
+arrive during the handshake are discarded and are not counted as overflows.
+
+A new request is raised only once the acknowledgment of the previous handshake
+is seen low. A reset or flush that comes while that acknowledgment is still up
+stays pending until then, so an old acknowledgment never answers a new
+request. A reset leaves the request and the acknowledgment as they were, so the
+handshake in flight is never cut short. A request that is already up when a
+reset or flush comes stays up and covers it, because the other side stays busy
+while it sees the request. Because the request is a register that stays up
+until it is acknowledged, even a one-cycle reset completes the whole
+handshake, in whatever cycle it comes. At power-up, both resets must be held
+until each side has seen at least one clock edge.
 
 With the clocks at their nominal ratio, the write side accepts samples again
-within 10 sample-clock cycles after the reset of either side is released, and
+within 10 sample-clock cycles after the reset of either side is released, or
+within 12 when the reset comes in the last cycles of an earlier handshake, and
 the first sample it accepts is the first one delivered afterwards. No sample
 taken before or during a reset is delivered after it.
 
