@@ -734,20 +734,21 @@ other than the followed one the other value.
        read in its place with its data (``a_watch_order``), with pointer and storage invariants that
        help the prover
      - unbounded (PDR)
-     - pass, 56 s
+     - pass, 76 s
    * - ``kg_async_fifo_flush``
-     - ``kg_async_fifo``, 1 bit wide, depth 4, two free clocks, resets of both sides, read flushes
+     - ``kg_async_fifo``, 1 bit wide, depth 4, two free clocks, resets of both sides, read flushes,
+       each started out of a handshake
      - A followed write is read only in its place (``a_watch_place``), once (``a_watch_once``), never
        after a flush that follows it on both sides (``a_watch_not_old``), and is there when its place
        is read before such a flush (``a_watch_present``). The read side is never ahead of the write
        side (``a_read_behind``)
      - 32 steps (BMC)
-     - pass, 34.7 s
+     - pass, 329 s
    * - ``kg_async_fifo_flush_free``
-     - as above, without the rule on when a flush may start
+     - as above, with resets and flushes started in any cycle
      - as above
      - 32 steps (BMC)
-     - fails at step 25 (known, see below), 6.6 s
+     - pass, 158 s (failed at step 25 before the fix described below)
    * - ``kg_rr_pick_width3``, ``_width5``, ``_width8``
      - ``kg_codegen_rr_pick`` with the code generator's pointer rule, 3, 5 and 8 requesters
      - A held request waits fewer than WIDTH cycles of an open port (``a_wait_bound``), and only a
@@ -834,16 +835,17 @@ other than the followed one the other value.
      - unbounded (k-induction, depth 1)
      - pass, 70 s
 
-The times come from runs of ``make formal`` on the shared 8-core machine. The synchronous FIFO and
+The times come from runs of ``make formal`` on the shared 8-core machine, except the three
+asynchronous FIFO rows, whose runs are described below. The synchronous FIFO and
 channel manager rows come from a run that took 172 s in all, 70 s of it in the channel manager's
 proofs, and the other rows from an earlier run that took 100 s. The wait proof took 138 s in another
 run under heavier load. The time of the asynchronous FIFO's proof depends on the load: it took 43 to
-99 s one bit wide in different runs, and 162 s two bits wide. The rows of the flush, acquisition
+99 s one bit wide in different runs, and 162 s two bits wide. The rows of the acquisition
 control, synchronizer, code fetch pick and job queue proofs come from a run of ``make formal`` with
 all 20 proofs on the machine loaded about 19 deep on its 8 cores. It took 1,128 s of wall time and
 356 s of processor time as the prover counts it (5.9 minutes, of which the pick proof took 78 s, the
-job queue 48 s, the flush 13 s and the other new proofs 14 s), and every proof passed but the known
-failure.
+job queue 48 s, the flush proof of the earlier FIFO design 13 s and the other new proofs 14 s), and
+every proof passed but the free flush proof, which was then a known failure.
 
 The order of the dump queue is proved for 12 cycles from reset only. An unbounded attempt by PDR
 had not finished after five minutes, and a bounded one by SMT reached step 11 in six. The bounded
@@ -871,7 +873,9 @@ design's failure at step 25 shows that it reaches a flush in the tail of a hands
 not shown to reach every state of the harness, and the fixed handshake takes a few cycles longer. ``kg_async_fifo_flush`` adds the rule that a flush
 or reset starts only while its side is out of a handshake, and ``kg_async_fifo_flush_free`` drops
 it, so a reset or flush may start in any cycle. The free proof is the one that covers the fault
-below, and the rule-bound one is kept as the faster check of the plain case.
+below, and the rule-bound one is kept for the plain case. The three times in the table come from
+runs of the three tasks by the prover alone, with the commands of ``formal/run.sh``, two at a time
+on the loaded machine.
 
 The free proof failed at step 25 on the earlier design. In its trace the read side raises a
 one-cycle flush while it still sees the write side's acknowledgment of the handshake before. It took
@@ -886,7 +890,9 @@ the synchronizers cleared by reset, failed the free proof at step 27. In that tr
 reset dropped a request that was still on its way, and the acknowledgment of the old request then
 answered the new one. This is why the request must survive the reset. The free proof passes on the
 fixed design, and ``fe_reset_tail`` failed on the earlier design under the simulator, in both
-builds on ``amber``, and passes on the fixed one. ``a_fresh_read`` checks in simulation that no
+builds on ``amber``, and passes on the fixed one in both builds under both simulators on ``amber``
+and ``birch``. On the fixed design the first sample after a reset in such a tail was at most 9
+sample cycles late for antenna 0 and 11 for antenna 1 in that test, against the bound of 12. ``a_fresh_read`` checks in simulation that no
 word older than the last flush seen by the read side is read, and ``a_wr_request_fresh`` and
 ``a_rd_request_fresh`` that a request is raised only with the last acknowledgment seen low.
 
