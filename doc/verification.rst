@@ -668,6 +668,12 @@ The rows that needed new checks, and the rows that are not killed, are these:
        runs four-state in the simulator (``loop_stream_FOUR_STATE``) and fails any record with an
        unknown bit. It catches the row in lite only, because in survey the extra write falls outside
        the record
+   * - M42
+     - ``fe_reset_tail``
+     - Added by hand with the FIFO's flush fix rather than drawn. The read side raises a flush
+       request without waiting for the last acknowledgment to be seen low, which is the fault the
+       fix removed. Samples from two streams come out together after a core reset in the tail of
+       a handshake, and ``a_rd_request_fresh`` fires
 
 Row M16 left the table because the reworked channel manager no longer has its line. Rows M31 to M36
 were drawn for the acquisition engine and the secondary-code synchronizer, and rows M37 to M40 for the
