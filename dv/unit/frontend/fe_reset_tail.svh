@@ -25,7 +25,8 @@ if (1) begin : fe_reset_tail
     return domain == CORE ? "core" : $sformatf("antenna %0d", domain);
   endfunction
 
-  // Count core cycles from an edge of the watched sample clock to the end of its FIFO handshake
+  // Count core cycles from a sample clock edge to the end of the watched FIFO handshake
+  // The edge is of the first reset's antenna, or of the watched antenna for a core reset.
   task automatic handshake_end(input pairing_t pairing, output int cycles);
     int origin;
     origin = pairing.first == CORE ? pairing.watch : pairing.first;
