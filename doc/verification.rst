@@ -754,7 +754,7 @@ other than the followed one the other value.
      - as above, with resets and flushes started in any cycle
      - as above
      - 32 steps (BMC)
-     - pass, 158 s (failed at step 25 before the fix described below)
+     - pass, 158 s and 188 s in two runs (failed at step 25 before the fix described below)
    * - ``kg_rr_pick_width3``, ``_width5``, ``_width8``
      - ``kg_codegen_rr_pick`` with the code generator's pointer rule, 3, 5 and 8 requesters
      - A held request waits fewer than WIDTH cycles of an open port (``a_wait_bound``), and only a
