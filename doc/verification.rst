@@ -877,7 +877,7 @@ help it, so it is bounded at 32 steps of the two clocks together, which is about
 faster clock. That depth holds one whole handshake with writes and reads around it, and the earlier
 design's failure at step 25 shows that it reaches a flush in the tail of a handshake. The depth is
 not shown to reach every state of the harness, and the fixed handshake takes a few cycles longer.
-A copy of the free task set to depth 38 and run by the prover alone also passed, in 396 s, but the
+A copy of the free task set to depth 38 and run by the prover alone also passed, in 395 s, but the
 committed task stays at 32 steps to keep ``make formal`` short. ``kg_async_fifo_flush`` adds the rule that a flush
 or reset starts only while its side is out of a handshake, and ``kg_async_fifo_flush_free`` drops
 it, so a reset or flush may start in any cycle. The free proof is the one that covers the fault
