@@ -35,6 +35,7 @@ module tb_top;
   `include "top_coherent.svh"
   `include "top_reacq.svh"
   `include "top_reacq_stop.svh"
+  `include "top_reacq_outage.svh"
   `include "top_timing_modes.svh"
   `include "top_blank_boundary.svh"
   `include "top_stream_rates.svh"
@@ -64,6 +65,7 @@ module tb_top;
       "top_coherent",
       "top_reacq",
       "top_reacq_stop",
+      "top_reacq_outage",
       "top_mark_stamp",
       "top_pps_modes",
       "top_blank_boundary",

@@ -20,6 +20,8 @@ if (1) begin : top_reacq
   int dumps_after_commit[CHANNELS];
   bit lost_in_record[CHANNELS];
   bit relocked[CHANNELS];
+  bit start_checked[CHANNELS];
+  longint counted_to[CHANNELS] = '{default: -1};
 
   function automatic int count_locked();
     int count = 0;
@@ -33,13 +35,15 @@ if (1) begin : top_reacq
     return count;
   endfunction
 
-  // Follow each channel's tracking state from its records after the commit
+  // Follow each channel's tracking state from its records after the commit, counting each record once
   function automatic void watch_records();
     foreach (env.track_entries[i]) begin
       automatic track_record_t record = track_record_t'(env.track_entries[i].entry);
       automatic int c = int'(record.channel);
+      automatic longint sample = longint'({record.sample_hi, record.sample_lo});
       if (c >= CHANNELS || record.flags[FLAG_DISCARDED] || lost_in_record[c]) continue;
-      if (int'(record.gen) != env.expected_gen[c]) continue;
+      if (int'(record.gen) != env.expected_gen[c] || sample <= counted_to[c]) continue;
+      counted_to[c] = sample;
       dumps_after_commit[c]++;
       if (record.track_state == TRACK_LOST) begin
         lost_in_record[c] = 1'b1;
@@ -54,6 +58,16 @@ if (1) begin : top_reacq
   function automatic void settle_records();
     watch_records();
     env.drain(1'b0);
+  endfunction
+
+  // Check each restarted channel's start against the generator once a measurement has fixed its sample
+  function automatic void check_starts();
+    foreach (satellites[c]) begin
+      if (restarted[c] && !start_checked[c] && env.models[c].start_known) begin
+        check_handoff_start(c, satellites[c]);
+        start_checked[c] = 1'b1;
+      end
+    end
   endfunction
 
   // Look for a lock of each restarted channel on its new generation
@@ -96,7 +110,8 @@ if (1) begin : top_reacq
         EVENT_STARTED: begin
           env.check(searched[event_seen.channel] && results[event_seen.channel].pass, $sformatf(
                     "channel %0d restarted after a passing search", event_seen.channel));
-          settle_records();
+          watch_records();
+          settle_to_new_generation();
           env.read_sample(n);
           model_handoff(event_seen.channel, satellites[event_seen.channel], event_seen.gen,
                         results[event_seen.channel], n + 64);
@@ -140,6 +155,8 @@ if (1) begin : top_reacq
     env.write("ACQ_CTRL", 1);
     env.read_sample(n);
     foreach (satellites[c]) env.start_on_satellite(c, satellites[c], 0, n + 2000);
+    env.read_sample(n);
+    env.enable_measurements(n + 1000, SAMPLE_RATE_HZ / 1000);
 
     // Lock every channel
     while (elapsed_ms < max_ms && count_locked() < CHANNELS) begin
@@ -188,6 +205,7 @@ if (1) begin : top_reacq
       watch_relock();
       env.drain(1'b0);
       take_events();
+      check_starts();
       done = 0;
       foreach (satellites[c]) done += restarted[c] || released[c];
       if (ms % 20 == 19) $display("[%0d] %0d ms after the losses: %0d of %0d channels restarted or released",
@@ -202,17 +220,19 @@ if (1) begin : top_reacq
     // Lock again on the new generation
     for (int ms = 0; ms < RELOCK_MS; ms++) begin
       done = 0;
-      foreach (satellites[c]) done += !restarted[c] || relocked[c];
+      foreach (satellites[c]) done += !restarted[c] || (relocked[c] && start_checked[c]);
       if (done == CHANNELS) break;
       env.samples(SAMPLE_RATE_HZ / 1000);
       watch_relock();
       env.drain(1'b0);
       take_events();
+      check_starts();
       if (ms % 20 == 19) $display("[%0d] %0d ms after the searches: %0d of %0d channels locked again or released",
                                   env.cycle, ms + 1, done, CHANNELS);
     end
     foreach (satellites[c]) begin
       if (restarted[c]) env.check(relocked[c], $sformatf("channel %0d locked again within %0d ms", c, RELOCK_MS));
+      if (restarted[c]) env.check(start_checked[c], $sformatf("channel %0d start sample known from the measurements", c));
     end
     env.read("MGR_REACQ_LO", value);
     env.check(value == 0, $sformatf("no channel left waiting, MGR_REACQ_LO %h", value));

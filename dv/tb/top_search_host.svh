@@ -250,3 +250,34 @@ task automatic centre_snapshot(int satellite, int antenna, longint latency, outp
   block = int'($floor(q)) / NUM_HYPOTHESES;
   $display("[%0d] predicted code phase %.1f quarter chips at the snapshot start, block %0d", env.cycle, q, block);
 endtask
+
+// Check every record that came in before the first one of a generation the testbench has not taken up
+function automatic void settle_to_new_generation();
+  while (env.track_entries.size() > 0) begin
+    automatic track_record_t record = track_record_t'(env.track_entries[0].entry);
+    if (record.channel < NUM_CHANNELS && !record.flags[FLAG_DISCARDED] &&
+        int'(record.gen) != env.expected_gen[record.channel])
+      break;
+    env.check_track(env.track_entries.pop_front(), 1'b0);
+  end
+  while (env.meas_entries.size() > 0) begin
+    automatic meas_record_t record = meas_record_t'(env.meas_entries[0].entry);
+    if (record.channel < NUM_CHANNELS && int'(record.gen) != env.expected_gen[record.channel]) break;
+    env.check_meas(env.meas_entries.pop_front());
+  end
+endfunction
+
+// Check a handed-off channel's start against the generator at its start sample
+function automatic void check_handoff_start(int channel, int satellite);
+  kg_channel_model model = env.models[channel];
+  kg_code_state_t code = model.code_state(model.start_sample);
+  kg_truth_t truth = truth_at(satellite, model.antenna, model.start_sample, 0.0);
+  real model_chips = real'(code.chip) + real'(code.frac) / 4294967296.0;
+  real code_error = circular_distance(model_chips, real'(truth.chip) + truth.chip_fraction, real'(PRIMARY_LEN));
+  real doppler_error = real'(model.carr_rate0) * real'(SAMPLE_RATE_HZ) / 4294967296.0 - truth.doppler_hz;
+  env.check(code_error <= 0.25 && code_error >= -0.25, $sformatf(
+            "channel %0d start at sample %0d: code %.4f chip from the generator", channel, model.start_sample,
+            code_error));
+  env.check(doppler_error <= 62.5 && doppler_error >= -62.5, $sformatf(
+            "channel %0d start Doppler %.1f Hz from the generator", channel, doppler_error));
+endfunction
