@@ -267,11 +267,22 @@ Tests
        the status bit and the interrupt, and the eight are answered in order once it is enabled
    * - ``top_reacq`` (long)
      - Four locked channels lose lock together with reacquisition set, and each one is searched and
-       then restarted or released, with none left pending
+       then restarted or released, with none left pending. Each restart must start within a quarter
+       chip and 62.5 Hz of the generator at its start sample, which the measurements give
    * - ``top_reacq_stop`` (long)
      - Two locked channels lose lock while a host search holds the engine. A STOP clears the waiting
        request and that channel is never searched, a RELEASE during the other channel's search
        leaves its result stale, and neither channel restarts or gets a ``RELEASED`` event
+   * - ``top_reacq_outage`` (long)
+     - Three locked channels with reacquisition set and ``lock_count`` = 2 lose lock in a 60 ms
+       outage of every signal, with ``REACQ_SEARCH.RETRIES`` set to cover every window that starts
+       before the return (1 coarse bin, 1 snapshot). Every search in the outage must fail, no channel
+       may be released, and every channel must be restarted by a narrow search (3 blocks, counted in
+       ``ACQ_PASSES``) within a quarter chip and 62.5 Hz of the generator. The last restart must come
+       within the recovery bound of the channel manager's specification after the return, 179
+       passes plus 10 us (22.4 ms) for k = 3, and no channel may be searched on more windows that
+       start before the return than that section allows. To shorten the pull-in, the generator turns
+       each satellite's carrier onto its channel's replica after the channel's second dump
    * - ``top_sec_sync`` (long)
      - A channel started on a wrong secondary index with its carrier half a cycle off synchronizes on
        16 signs (``LOOP_SYNC_CTRL`` with N, threshold 16 and margin 1). The result's offset and
