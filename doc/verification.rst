@@ -294,8 +294,11 @@ Tests
        ``ACQ_PASSES``) within a quarter chip and 62.5 Hz of the generator. The last restart must come
        within the recovery bound of the channel manager's specification after the return, 179
        passes plus 10 us (22.4 ms) for k = 3, and no channel may be searched on more windows that
-       start before the return than that section allows. To shorten the pull-in, the generator turns
-       each satellite's carrier onto its channel's replica after the channel's second dump
+       start before the return than that section allows. Each retry must search a later window than
+       the failed one, and every channel lost before a searched window (loss epoch below its n0) and
+       not restarted from an earlier one must be searched on it as well. To shorten the pull-in, the
+       generator turns each satellite's carrier onto its channel's replica after the channel's second
+       dump
    * - ``top_sec_sync`` (long)
      - A channel started on a wrong secondary index with its carrier half a cycle off synchronizes on
        16 signs (``LOOP_SYNC_CTRL`` with N, threshold 16 and margin 1). The result's offset and

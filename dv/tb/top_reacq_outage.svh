@@ -25,6 +25,7 @@ if (1) begin : top_reacq_outage
   bit lost[CHANNELS];
   int results_seen[CHANNELS];
   int early_windows[CHANNELS];
+  longint windows[CHANNELS][$];
   search_event_t results[CHANNELS];
   bit restarted[CHANNELS];
   bit released[CHANNELS];
@@ -111,6 +112,12 @@ if (1) begin : top_reacq_outage
                     "reacquisition result for channel %0d after its loss and before its restart", event_seen.channel));
           env.check(signals_on || !event_seen.pass, $sformatf(
                     "channel %0d search fails while the signals are off", event_seen.channel));
+          if (windows[event_seen.channel].size() > 0) begin
+            env.check(event_seen.n0 > windows[event_seen.channel][$], $sformatf(
+                      "channel %0d retried on window %0d after window %0d", event_seen.channel, event_seen.n0,
+                      windows[event_seen.channel][$]));
+          end
+          windows[event_seen.channel].push_back(event_seen.n0);
           results[event_seen.channel] = event_seen;
           results_seen[event_seen.channel]++;
           if (!signals_on || event_seen.n0 < outage_end) early_windows[event_seen.channel]++;
@@ -297,6 +304,20 @@ if (1) begin : top_reacq_outage
               "last restart %0d samples (%.2f ms) after the return, bound %0d samples (%.2f ms)",
               last_restart - outage_end, real'(last_restart - outage_end) / real'(SAMPLES_PER_MS), restart_bound(),
               real'(restart_bound()) / real'(SAMPLES_PER_MS)));
+
+    // Every channel lost before a window and not yet restarted is searched on it
+    foreach (windows[c]) begin
+      foreach (windows[c][i]) begin
+        foreach (satellites[d]) begin
+          automatic bit shared = 1'b0;
+          if (loss_sample[d] < 0 || loss_sample[d] >= windows[c][i] || windows[d].size() == 0) continue;
+          if (windows[d][$] < windows[c][i]) continue;
+          foreach (windows[d][j]) shared |= windows[d][j] == windows[c][i];
+          env.check(shared, $sformatf("channel %0d, lost at %0d, searched on the window at %0d of channel %0d", d,
+                                      loss_sample[d], windows[c][i], c));
+        end
+      end
+    end
 
     // Narrow searches only
     done = 0;
