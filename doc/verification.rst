@@ -378,6 +378,8 @@ Invariants and corner cases
    * - A stop while a reuse job waits for the engine, and a generation change between a freeze and its
        result
      - ``mgr_reacq_retry``
+   * - Loss of lock on several channels in an outage of every signal that outlasts several captures
+     - ``top_reacq_outage``
    * - A stop or release while a reacquisition waits or its search runs
      - ``mgr_reacq_stop``, ``top_reacq_stop``
    * - A sync result for a channel restarted while its request is out
