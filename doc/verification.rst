@@ -990,6 +990,17 @@ table says otherwise. The wall times were taken on the shared machine under load
      - pass (270 ms). Each channel made one step 120 to 160 ms after its start. The survey run was
        made on the tree before the pull-in FLL change
      - 43 min, 19 min
+   * - ``top_reacq_outage``
+     - survey, lite
+     - Known issue. Lite passes (847 checks, 62.5 M cycles), and survey fails one check of 504. The
+       last restart came 14.31 ms after the signals' return in lite and 14.93 ms in survey, against
+       the bound of 22.38 ms. The channels lost lock 23 to 30 ms into the outage, and four or five
+       searches each ended the outage. In survey, the window that starts 5.95 ms before the return
+       holds 4.05 ms of signal, and channel 0 passed on it and started 83.7 Hz off
+       the generator's Doppler, beyond the one fine bin that the test allows. The other two channels
+       failed on that window and restarted from the next one. Both runs were made side by side on
+       the shared machine
+     - 15 min, 13 min
 
 ``top_side_peak`` runs the DLL at 3 Hz and the SLL at 25 Hz to reach the step within 300 ms, much
 wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` has run once, in lite on ``amber``, and was ended at 460 ms of sample time after an
