@@ -1001,15 +1001,16 @@ table says otherwise. The wall times were taken on the shared machine under load
      - 43 min, 19 min
    * - ``top_reacq_outage``
      - survey, lite
-     - Known issue. Lite passes (847 checks, 62.5 M cycles), and survey fails one check of 504. The
-       last restart came 14.31 ms after the signals' return in lite and 14.93 ms in survey, against
-       the bound of 22.38 ms. The channels lost lock 23 to 30 ms into the outage, and four or five
-       searches each ended the outage. In survey, the window that starts 5.95 ms before the return
-       holds 4.05 ms of signal, and channel 0 passed on it and started 83.7 Hz off
-       the generator's Doppler, beyond the one fine bin that the test allows. The other two channels
-       failed on that window and restarted from the next one. Both runs were made side by side on
-       the shared machine
-     - 15 min, 13 min
+     - Known issue. Lite passes (894 checks, 62.5 M cycles), and survey fails one check of 545
+       (34.7 M cycles). The last restart came 14.31 ms after the signals' return in lite and
+       14.93 ms in survey, against the bound of 22.38 ms. The channels lost lock 23 to 30 ms into
+       the outage and took four or five searches each, the last one passing. In survey, the window
+       that starts 5.95 ms before the return holds 4.05 ms of signal. Channel 0 passed on it and
+       started 83.7 Hz off the generator's Doppler, beyond the one fine bin that the test allows,
+       while the other two channels failed on it and restarted from the next window. Both runs were
+       made side by side on the shared machine, with the channel manager that shares the frozen
+       window
+     - 12 min, 13 min
 
 ``top_side_peak`` runs the DLL at 3 Hz and the SLL at 25 Hz to reach the step within 300 ms, much
 wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` has run once, in lite on ``amber``, and was ended at 460 ms of sample time after an
@@ -1065,7 +1066,7 @@ about 11,700 cycles per processor second, 100 ms of sample time (32.7 M cycles) 
 processor time in lite, so the runs of 210 to 490 ms of the other long tests take 1.6 to 3.8 hours
 of processor time each. The two stopped runs count only the cycles of their last progress line.
 ``top_reacq``, ``top_reacq_stop``, ``top_sync_gen``, ``top_side_peak``, ``top_coherent``,
-``top_sec_sync`` and ``top_sync_retry`` have not been run under Verilator, and ``top_lock`` and
+``top_sec_sync``, ``top_sync_retry`` and ``top_reacq_outage`` have not been run under Verilator, and ``top_lock`` and
 ``top_search_lock`` have not run to their end. The survey testbench was not built under Verilator,
 so no long test has run under Verilator in survey and its rate there was not measured.
 
