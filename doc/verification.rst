@@ -1012,6 +1012,12 @@ table says otherwise. The wall times were taken on the shared machine under load
        window
      - 12 min, 13 min
 
+With the check of each restart's start against the generator added, ``top_reacq`` passed in lite on
+``amber`` with the channel manager before the shared frozen window (2,849 checks, 159 M cycles,
+39 min) and with the manager that shares it (1,992 checks, 105 M cycles, 17 min).
+``top_reacq_stop`` also passed in lite on the latter (368 checks, 70 M cycles, 18 min). Neither test
+has been run in survey on these changes.
+
 ``top_side_peak`` runs the DLL at 3 Hz and the SLL at 25 Hz to reach the step within 300 ms, much
 wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` has run once, in lite on ``amber``, and was ended at 460 ms of sample time after an
 internal fault made the simulator start the run again (3,081 s wall). Up to then no check had failed. The
