@@ -1009,7 +1009,9 @@ table says otherwise. The wall times were taken on the shared machine under load
        started 83.7 Hz off the generator's Doppler, beyond the one fine bin that the test allows,
        while the other two channels failed on it and restarted from the next window. Both runs were
        made side by side on the shared machine, with the channel manager that shares the frozen
-       window
+       window. Runs on ``birch``, which is not a registered seed, passed in both builds, with the
+       last restart 9.01 ms (lite) and 6.00 ms (survey) after the return. One survey channel lost
+       lock 50 ms into the 60 ms outage there, so the outage leaves little margin for the loss
      - 12 min, 13 min
 
 With the check of each restart's start against the generator added, ``top_reacq`` passed in lite on
