@@ -306,11 +306,25 @@ Tests
        the status bit and the interrupt, and the eight are answered in order once it is enabled
    * - ``top_reacq`` (long)
      - Four locked channels lose lock together with reacquisition set, and each one is searched and
-       then restarted or released, with none left pending
+       then restarted or released, with none left pending. Each restart must start within a quarter
+       chip and 62.5 Hz of the generator at its start sample, which the measurements give
    * - ``top_reacq_stop`` (long)
      - Two locked channels lose lock while a host search holds the engine. A STOP clears the waiting
        request and that channel is never searched, a RELEASE during the other channel's search
        leaves its result stale, and neither channel restarts or gets a ``RELEASED`` event
+   * - ``top_reacq_outage`` (long)
+     - Three locked channels with reacquisition set and ``lock_count`` = 2 lose lock in a 60 ms
+       outage of every signal, with ``REACQ_SEARCH.RETRIES`` set to cover every window that starts
+       before the return (1 coarse bin, 1 snapshot). Every search in the outage must fail, no channel
+       may be released, and every channel must be restarted by a narrow search (3 blocks, counted in
+       ``ACQ_PASSES``) within a quarter chip and 62.5 Hz of the generator. The last restart must come
+       within the recovery bound of the channel manager's specification after the return, 179
+       passes plus 10 us (22.4 ms) for k = 3, and no channel may be searched on more windows that
+       start before the return than that section allows. Each retry must search a later window than
+       the failed one, and every channel lost before a searched window (loss epoch below its n0) and
+       not restarted from an earlier one must be searched on it as well. To shorten the pull-in, the
+       generator turns each satellite's carrier onto its channel's replica after the channel's second
+       dump
    * - ``top_sec_sync`` (long)
      - A channel started on a wrong secondary index with its carrier half a cycle off synchronizes on
        16 signs (``LOOP_SYNC_CTRL`` with N, threshold 16 and margin 1). The result's offset and
@@ -390,6 +404,8 @@ Invariants and corner cases
    * - A stop while a reuse job waits for the engine, and a generation change between a freeze and its
        result
      - ``mgr_reacq_retry``
+   * - Loss of lock on several channels in an outage of every signal that outlasts several captures
+     - ``top_reacq_outage``
    * - A stop or release while a reacquisition waits or its search runs
      - ``mgr_reacq_stop``, ``top_reacq_stop``
    * - A sync result for a channel restarted while its request is out
@@ -1189,6 +1205,26 @@ table says otherwise. The wall times were taken on the shared machine under load
      - pass (270 ms). Each channel made one step 120 to 160 ms after its start. The survey run was
        made on the tree before the pull-in FLL change
      - 43 min, 19 min
+   * - ``top_reacq_outage``
+     - survey, lite
+     - Known issue. Lite passes (894 checks, 62.5 M cycles), and survey fails one check of 545
+       (34.7 M cycles). The last restart came 14.31 ms after the signals' return in lite and
+       14.93 ms in survey, against the bound of 22.38 ms. The channels lost lock 23 to 30 ms into
+       the outage and took four or five searches each, the last one passing. In survey, the window
+       that starts 5.95 ms before the return holds 4.05 ms of signal. Channel 0 passed on it and
+       started 83.7 Hz off the generator's Doppler, beyond the one fine bin that the test allows,
+       while the other two channels failed on it and restarted from the next window. Both runs were
+       made side by side on the shared machine, with the channel manager that shares the frozen
+       window. Runs on ``birch``, which is not a registered seed, passed in both builds, with the
+       last restart 9.01 ms (lite) and 6.00 ms (survey) after the return. One survey channel lost
+       lock 50 ms into the 60 ms outage there, so the outage leaves little margin for the loss
+     - 12 min, 13 min
+
+With the check of each restart's start against the generator added, ``top_reacq`` passed in lite on
+``amber`` with the channel manager before the shared frozen window (2,849 checks, 159 M cycles,
+39 min) and with the manager that shares it (1,992 checks, 105 M cycles, 17 min).
+``top_reacq_stop`` also passed in lite on the latter (368 checks, 70 M cycles, 18 min). Neither test
+has been run in survey on these changes.
 
 ``top_side_peak`` runs the DLL at 3 Hz and the SLL at 25 Hz to reach the step within 300 ms, much
 wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` has run once, in lite on ``amber``, and was ended at 460 ms of sample time after an
@@ -1244,7 +1280,7 @@ about 11,700 cycles per processor second, 100 ms of sample time (32.7 M cycles) 
 processor time in lite, so the runs of 210 to 490 ms of the other long tests take 1.6 to 3.8 hours
 of processor time each. The two stopped runs count only the cycles of their last progress line.
 ``top_reacq``, ``top_reacq_stop``, ``top_sync_gen``, ``top_side_peak``, ``top_coherent``,
-``top_sec_sync`` and ``top_sync_retry`` have not been run under Verilator, and ``top_lock`` and
+``top_sec_sync``, ``top_sync_retry`` and ``top_reacq_outage`` have not been run under Verilator, and ``top_lock`` and
 ``top_search_lock`` have not run to their end. The survey testbench was not built under Verilator,
 so no long test has run under Verilator in survey and its rate there was not measured.
 

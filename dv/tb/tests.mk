@@ -115,6 +115,14 @@ top_reacq_stop_BENCH := top
 top_reacq_stop_SEEDS := amber
 top_reacq_stop_LONG := 1
 
+# Lock of three channels, a 60 ms outage of every signal, then a narrow search per channel after the return
+TESTS += top_reacq_outage
+top_reacq_outage_BENCH := top
+top_reacq_outage_SEEDS := amber
+top_reacq_outage_LONG := 1
+# Survey restarts a channel from a window that straddles the return with its Doppler 1.3 fine bins off
+top_reacq_outage_KNOWN := 1
+
 TESTS += top_mark_stamp
 top_mark_stamp_BENCH := top
 top_mark_stamp_SEEDS := amber
