@@ -16,9 +16,10 @@ RUN_TEST := tools/run_test.sh
 SYNTH_RUN = $(SYNTHESIS_CMD) tools/synth.tcl
 SYNTH_REPORT := tools/synth_report.py
 
-# Layout: the router runs the stock flow in place of OpenROAD
+# Layout: the router runs the stock flow in place of OpenROAD, and keeps the ports of kept modules
+# (set_opt_config -keep_module_ports) so that each unit can be proved alone
 ROUTER_EXE = $(shell command -v $(ROUTER_CMD))
 EQUIVALENCE_RUN := tools/pnr_eqcheck.sh
 GATE_SIM_FLAGS := -nospecify
-PNR_RUN = SYNTH_RUN="$(SYNTH_RUN)" SYNTH_REPORT=$(SYNTH_REPORT) ROUTER_EXE=$(ROUTER_EXE) EQUIVALENCE_RUN=$(EQUIVALENCE_RUN) \
+PNR_RUN = PNR_KEEP_MODULES=1 SYNTH_RUN="$(SYNTH_RUN)" SYNTH_REPORT=$(SYNTH_REPORT) ROUTER_EXE=$(ROUTER_EXE) EQUIVALENCE_RUN=$(EQUIVALENCE_RUN) \
   RUN_TEST=$(RUN_TEST) PRIMARY_SIMULATOR=$(PRIMARY_SIMULATOR) GATE_SIM_FLAGS=$(GATE_SIM_FLAGS) pnr/run.sh

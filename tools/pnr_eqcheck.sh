@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Equivalence of a routed netlist to the RTL
-set -euo pipefail
+# Equivalence of a routed netlist to the RTL, unit by unit
+set -uo pipefail
 
 top=$1
 file_list=$2
@@ -9,6 +9,9 @@ stages=$4
 dir=$5
 clocks=$6
 threads=${7:-2}
+unit_specs=${8:-}
+wall=${EQUIVALENCE_WALL:-1800}
+memory=${EQUIVALENCE_MEMORY:-6}
 
 # The checker refuses symbolic links and inputs in its own folder, so the inputs go one folder below
 dir=$(realpath -m "$dir")
@@ -26,56 +29,105 @@ for library in $SYNTH_LIBS; do
   esac
   libraries+=("'in/lib/$name'")
 done
+libraries_list=$(IFS=,; echo "${libraries[*]}")
 cp "$netlist" "$dir/in/net.v"
 cp -r "$(realpath "$stages")" "$dir/in/stages"
 
-# Write the reference from the RTL, with the macros as boxes
-echo "eqcheck: writing the reference"
-if ! gatesyn ref --top "$top" $(printf -- '--lib %s ' "$dir"/in/lib/*) -o "$dir/in/ref.v" \
-    --findings "$dir/in/findings.txt" -f "$file_list" > "$dir/ref.log" 2>&1; then
-  tail -n 20 "$dir/ref.log"
-  echo "eqcheck: FAIL the reference was not written"
-  exit 1
-fi
+# Units are given as MODULE or MODULE=CLOCK,CLOCK, with clk as the clock where none is named
+units=""
+declare -A unit_clocks
+for spec in $unit_specs; do
+  unit=${spec%%=*}
+  units="$units $unit"
+  unit_clocks[$unit]=clk
+  [ "$spec" != "$unit" ] && unit_clocks[$unit]=${spec#*=}
+done
 
-# Let an x of the reference take any value where the findings name one
-golden_x=free
-if grep -Eq '^(x|undriven|full_case|parallel_case)\b' "$dir/in/findings.txt"; then
-  golden_x=dont_care
-fi
-echo "eqcheck: golden_x $golden_x, findings: $(cut -d' ' -f1 "$dir/in/findings.txt" | sort | uniq -c | xargs)"
+# Cut the kept units out of the netlist, so that the top is proved with them as boxes
+awk -v names="$units" '
+  BEGIN { n = split(names, list, " "); for (i = 1; i <= n; i++) cut[list[i]] = 1 }
+  /^module / { name = $2; sub(/\(.*/, "", name); skip = (name in cut) }
+  !skip { print }
+  /^endmodule/ { skip = 0 }
+' "$dir/in/net.v" > "$dir/in/net_top.v"
+missing=0
+for unit in $units; do
+  if ! grep -q "^module $unit\b" "$dir/in/net.v"; then
+    echo "eqcheck: FAIL the netlist has no module $unit"
+    missing=1
+  fi
+done
+[ "$missing" -eq 0 ] || exit 1
 
-# Several clocks need the pulse rule off, so glitches and crossings are left unchecked
-clock_list=$(printf "'%s', " $clocks)
-libraries_list=$(IFS=,; echo "${libraries[*]}")
-cat > "$dir/job.yaml" << EOF
+# Write one job: name, golden top, candidate netlist, clocks, extra reference options
+write_job() {
+  local name=$1 design=$2 candidate=$3 job_clocks=$4
+  shift 4
+  echo "eqcheck: $name: writing the reference"
+  if ! gatesyn ref --top "$design" $(printf -- '--lib %s ' "$dir"/in/lib/*) -o "$dir/in/ref_$name.v" \
+      --findings "$dir/in/findings_$name.txt" "$@" -f "$file_list" > "$dir/ref_$name.log" 2>&1; then
+    tail -n 20 "$dir/ref_$name.log"
+    echo "eqcheck: $name: FAIL the reference was not written"
+    return 1
+  fi
+  echo "eqcheck: $name: findings $(cut -d' ' -f1 "$dir/in/findings_$name.txt" | sort | uniq -c | xargs)"
+  local clock_list
+  clock_list=$(printf "'%s', " ${job_clocks//,/ })
+  cat > "$dir/job_$name.yaml" << EOF
 input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$top'
-verilog_design2_top: '$top'
+  - ['in/ref_$name.v', 'in/ref_$name.v.boxes']
+  - ['in/$candidate', 'in/ref_$name.v.boxes']
+verilog_design1_top: '$design'
+verilog_design2_top: '$design'
 liberty_files: [$libraries_list]
 mode: replace
-golden_x: $golden_x
+golden_x: free
 coarse_cells: true
 clock: [${clock_list%, }]
 control_rule: off
 hints: ['in/stages']
 threads: $threads
-budget_wall_s: 3600
-budget_rss_gb: 9
-report_json: report.json
-log_file: check.log
+budget_wall_s: $wall
+budget_rss_gb: $memory
+report_json: report_$name.json
+log_file: check_$name.log
 EOF
+}
 
-echo "eqcheck: proving"
-status=0
-(cd "$dir" && /usr/bin/time -f "%e s wall, %U s user, %M KB peak" -o time.txt \
-  eqcheck --config job.yaml > run.log 2>&1) || status=$?
-tail -n 5 "$dir/run.log"
-echo "eqcheck: exit $status after $(cat "$dir/time.txt")"
-if [ "$status" -ne 0 ]; then
-  echo "eqcheck: FAIL"
+# Run one job and keep its verdict
+prove() {
+  local name=$1 status=0
+  echo "eqcheck: $name: proving"
+  (cd "$dir" && /usr/bin/time -f "%e s wall, %U s user, %M KB peak" -o "time_$name.txt" \
+    eqcheck --config "job_$name.yaml" > "run_$name.log" 2>&1) || status=$?
+  tail -n 2 "$dir/run_$name.log" | sed "s/^/eqcheck: $name: /"
+  echo "eqcheck: $name: exit $status after $(cat "$dir/time_$name.txt")"
+  echo "$name $status $(cat "$dir/time_$name.txt")" >> "$dir/results.txt"
+  return "$status"
+}
+
+# Several clocks need the pulse rule off, so glitches and crossings are left unchecked
+failed=()
+: > "$dir/results.txt"
+box_options=()
+for unit in $units; do
+  box_options+=(--blackbox "$unit")
+done
+if write_job top "$top" net_top.v "$clocks" "${box_options[@]}"; then
+  prove top || failed+=(top)
+else
+  failed+=(top)
+fi
+for unit in $units; do
+  if write_job "$unit" "$unit" net.v "${unit_clocks[$unit]}"; then
+    prove "$unit" || failed+=("$unit")
+  else
+    failed+=("$unit")
+  fi
+done
+
+if [ ${#failed[@]} -gt 0 ]; then
+  echo "eqcheck: FAIL ${failed[*]}"
   exit 1
 fi
-echo "eqcheck: equivalent"
+echo "eqcheck: equivalent, $(wc -l < "$dir/results.txt") jobs"

@@ -47,6 +47,11 @@ foreach folder $includes {
 set_design_rules -same_polarity
 
 read_rtl -top $top {*}$include_options {*}$sources
+
+# Keep the named units whole, with the ports of the text, so each can be proved alone
+if {[info exists ::env(SYNTH_KEEP_UNITS)] && $::env(SYNTH_KEEP_UNITS) ne ""} {
+  set_keep_hierarchy -in_place {*}$::env(SYNTH_KEEP_UNITS)
+}
 link_design $top
 read_sdc $sdc
 synthesize -stages $out_dir/stages
