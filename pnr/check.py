@@ -2,6 +2,7 @@
 """Layout checks of the reduced survey build."""
 
 import argparse
+import fnmatch
 import glob
 import json
 import os
@@ -11,6 +12,9 @@ import sys
 CORNERS = {"WC": "slow", "BC": "fast"}
 CHECKS = {"max": "setup", "min": "hold"}
 SLACK = re.compile(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)")
+PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?(.+?);")
+PORT_DELAY = re.compile(r"^set_(input|output)_delay\s.*?-(min|max)\b.*\[get_ports\s+\{?([^\]}]+)\}?\]")
+CLOCK_PORT = re.compile(r"^create_clock\s.*\[get_ports\s+\{?([^\]}]+)\}?\]")
 ELAPSED = re.compile(r"Elapsed time: (\S+)\[h:\]min:sec\. .*Peak memory: (\d+)KB")
 
 
@@ -52,6 +56,51 @@ def routing(path):
     return figures
 
 
+def top_ports(path, top):
+    """Port bits of the top module of a netlist, by direction."""
+    ports = {}
+    inside = False
+    for line in read(path):
+        if line.startswith("module "):
+            inside = line.split()[1].split("(")[0] == top
+        elif inside and line.startswith("endmodule"):
+            break
+        match = PORT.match(line) if inside else None
+        if match:
+            direction, high, low, names = match.groups()
+            for name in names.replace(",", " ").split():
+                name = name.lstrip("\\")
+                if high is None:
+                    ports[name] = direction
+                else:
+                    step = 1 if int(low) <= int(high) else -1
+                    for bit in range(int(low), int(high) + step, step):
+                        ports[f"{name}[{bit}]"] = direction
+    if not ports:
+        raise ValueError(f"no ports of {top} in {path}")
+    return ports
+
+
+def port_delays(path):
+    """Ports of each kind of delay in the final constraints, and the clock ports."""
+    delays = {}
+    clocks = set()
+    for line in read(path):
+        match = PORT_DELAY.match(line)
+        if match:
+            direction, delay, names = match.groups()
+            delays.setdefault((direction, delay), set()).update(names.split())
+        match = CLOCK_PORT.match(line)
+        if match:
+            clocks.update(match.group(1).split())
+    return delays, clocks
+
+
+def matches(port, patterns):
+    base = port.split("[")[0]
+    return any(fnmatch.fnmatchcase(port, pattern) or pattern == base for pattern in patterns)
+
+
 def seconds(text):
     total = 0.0
     for part in text.split(":"):
@@ -73,6 +122,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("reports")
     parser.add_argument("logs")
+    parser.add_argument("results")
+    parser.add_argument("--top", default="kg_b1c_survey")
     args = parser.parse_args()
 
     failures = []
@@ -99,17 +150,34 @@ def main():
             failures.append("unrouted nets")
         if violations:
             failures.append("DRC violations")
+
+        # Minimum and maximum delays on every port but the clocks
+        ports = top_ports(os.path.join(args.results, "6_final.v"), args.top)
+        delays, clocks = port_delays(os.path.join(args.results, "6_final.sdc"))
+        missing = []
+        for port, direction in sorted(ports.items()):
+            if direction == "inout" or matches(port, clocks):
+                continue
+            for delay in ("min", "max"):
+                if not matches(port, delays.get((direction, delay), ())):
+                    missing.append(f"{port} ({delay})")
+        print(f"pnr: {len(ports)} port bits, {len(missing)} without a minimum or maximum delay")
+        if missing:
+            print("pnr: without delay: " + ", ".join(missing[:20]))
+            failures.append("port delays")
     except (OSError, ValueError, KeyError) as error:
         print(f"pnr: FAIL {error}")
         return 1
 
     # Run time and memory by step
     steps = step_times(args.logs)
-    if steps:
-        for name, wall, memory in steps:
-            print(f"pnr: step {name}: {wall:.0f} s, peak {memory / 1048576:.2f} GB")
-        print(f"pnr: layout steps {sum(wall for _, wall, _ in steps) / 60:.1f} min in all, "
-              f"peak {max(memory for _, _, memory in steps) / 1048576:.2f} GB")
+    if not steps:
+        print(f"pnr: FAIL no step times in {args.logs}")
+        return 1
+    for name, wall, memory in steps:
+        print(f"pnr: step {name}: {wall:.0f} s, peak {memory / 1048576:.2f} GB")
+    print(f"pnr: layout steps {sum(wall for _, wall, _ in steps) / 60:.1f} min in all, "
+          f"peak {max(memory for _, _, memory in steps) / 1048576:.2f} GB")
 
     if failures:
         print("pnr: FAIL " + ", ".join(failures))

@@ -11,6 +11,9 @@ export DESIGN_NICKNAME = kg_b1c_pnr
 export SYNTH_NETLIST_FILES = $(PNR_BUILD)/synth/kg_b1c_survey.v
 export SDC_FILE = $(PNR_ROOT)/syn/kg_b1c_pnr.sdc
 
+# Keep the units of synthesis as modules, so that each can be proved alone
+export OPENROAD_HIERARCHICAL = 1
+
 # SRAM macros of the design
 PNR_MACROS := $(basename $(notdir $(shell cat $(PNR_ROOT)/rtl/kg_macros.f)))
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)

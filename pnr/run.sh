@@ -11,6 +11,10 @@ top=kg_b1c_survey
 work=$out/flow
 results=$work/results/asap7/kg_b1c_pnr/base
 failures=()
+
+# Units kept whole through synthesis and layout, each with its clocks where not clk alone
+units="kg_sample_front=clk,ant_clk[0],ant_clk[1] kg_codegen kg_lane_array kg_loop_engine kg_sec_sync
+  kg_acq_engine kg_chan_mgr kg_meas_latch kg_dma kg_regfile"
 step() { echo "pnr: $*"; }
 timed() { /usr/bin/time -f "%e s wall, %U s user, %M KB peak" -o "$1" "${@:2}"; }
 
@@ -23,7 +27,7 @@ fi
 # Synthesize the reduced build at the slow corner
 mkdir -p "$out/synth"
 step "synthesis of $top from rtl/kg_b1c_pnr.f, log in $out/synth/synth.log"
-if ! timed "$out/synth/time.txt" $SYNTH_RUN $top rtl/kg_b1c_pnr.f syn/kg_b1c_survey.sdc \
+if ! SYNTH_KEEP_UNITS="$(echo $units | sed 's/=[^ ]*//g')" timed "$out/synth/time.txt" $SYNTH_RUN $top rtl/kg_b1c_pnr.f syn/kg_b1c_survey.sdc \
     "$out/synth" "$cores" > "$out/synth/synth.log" 2>&1; then
   tail -n 30 "$out/synth/synth.log"
   step "FAIL synthesis"
@@ -48,13 +52,19 @@ if timed "$out/flow_time.txt" make -C "$work" -f "$flow_home/Makefile" \
   step "layout took $(cat "$out/flow_time.txt")"
 
   # Check routing, DRC and slack at both corners
-  $PYTHON pnr/check.py "$work/reports/asap7/kg_b1c_pnr/base" "$work/logs/asap7/kg_b1c_pnr/base" ||
+  $PYTHON pnr/check.py "$work/reports/asap7/kg_b1c_pnr/base" "$work/logs/asap7/kg_b1c_pnr/base" "$results" ||
     failures+=(layout-checks)
 
-  # Prove the routed netlist equal to the RTL
-  step "equivalence of the routed netlist, log in $out/eqcheck"
-  SYNTH_LIBS="$SYNTH_LIBS" $EQUIVALENCE_RUN $top rtl/kg_b1c_pnr.f "$results/6_final.v" "$out/synth/stages" \
-    "$out/eqcheck" "clk_core ant0_clk ant1_clk" "$cores" || failures+=(equivalence)
+  # Prove the routed netlist equal to the RTL, the top with the units as boxes and each unit alone
+  step "equivalence of the routed netlist, log in $out/eqcheck.log"
+  if timed "$out/eqcheck_time.txt" $EQUIVALENCE_RUN $top rtl/kg_b1c_pnr.f "$results/6_final.v" "$out/synth/stages" \
+      "$out/eqcheck" "clk_core ant0_clk ant1_clk" "$cores" "$units" > "$out/eqcheck.log" 2>&1; then
+    grep -E "exit|equivalent" "$out/eqcheck.log"
+  else
+    grep -E "exit|FAIL" "$out/eqcheck.log"
+    failures+=(equivalence)
+  fi
+  step "equivalence took $(cat "$out/eqcheck_time.txt")"
 else
   tail -n 40 "$out/flow.log"
   failures+=(layout)
@@ -81,7 +91,12 @@ step "gate-level top_smoke from unknown values"
 FOUR_STATE=1 $RUN_TEST top_smoke pnr amber "$PRIMARY_SIMULATOR" tb_top "$bench" "$bench/runs" "" "$GATE_SIM_FLAGS" |
   tee "$bench/result.txt"
 grep -q "^PASS" "$bench/result.txt" || failures+=(gate-level)
-grep -h "kg_top_outputs_chk:" "$bench"/runs/*/log | sed 's/^/pnr: /'
+
+# Refuse a run in which the output checker was not bound
+if ! grep -h "kg_top_outputs_chk: control outputs checked known on [1-9]" "$bench"/runs/*/log | sed 's/^/pnr: /' | grep .; then
+  step "FAIL the output checker reported no cycles"
+  failures+=(gate-level-outputs)
+fi
 
 if [ ${#failures[@]} -gt 0 ]; then
   step "FAIL ${failures[*]}"
