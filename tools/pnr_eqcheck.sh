@@ -9,7 +9,7 @@ stages=$4
 dir=$5
 clocks=$6
 threads=${7:-2}
-unit_specs=${8:-}
+units=${8:-}
 wall=${EQUIVALENCE_WALL:-1800}
 memory=${EQUIVALENCE_MEMORY:-6}
 
@@ -33,23 +33,7 @@ libraries_list=$(IFS=,; echo "${libraries[*]}")
 cp "$netlist" "$dir/in/net.v"
 cp -r "$(realpath "$stages")" "$dir/in/stages"
 
-# Units are given as MODULE or MODULE=CLOCK,CLOCK, with clk as the clock where none is named
-units=""
-declare -A unit_clocks
-for spec in $unit_specs; do
-  unit=${spec%%=*}
-  units="$units $unit"
-  unit_clocks[$unit]=clk
-  [ "$spec" != "$unit" ] && unit_clocks[$unit]=${spec#*=}
-done
-
-# Cut the kept units out of the netlist, so that the top is proved with them as boxes
-awk -v names="$units" '
-  BEGIN { n = split(names, list, " "); for (i = 1; i <= n; i++) cut[list[i]] = 1 }
-  /^module / { name = $2; sub(/\(.*/, "", name); skip = (name in cut) }
-  !skip { print }
-  /^endmodule/ { skip = 0 }
-' "$dir/in/net.v" > "$dir/in/net_top.v"
+# Every unit must be a module of the netlist
 missing=0
 for unit in $units; do
   if ! grep -q "^module $unit\b" "$dir/in/net.v"; then
@@ -59,12 +43,22 @@ for unit in $units; do
 done
 [ "$missing" -eq 0 ] || exit 1
 
+# Copy the netlist without the modules of the units named, which the job then takes as boxes
+cut_units() {
+  awk -v names="$1" '
+    BEGIN { n = split(names, list, " "); for (i = 1; i <= n; i++) cut[list[i]] = 1 }
+    /^module / { name = $2; sub(/\(.*/, "", name); skip = (name in cut) }
+    !skip { print }
+    /^endmodule/ { skip = 0 }
+  ' "$dir/in/net.v" > "$dir/in/$2"
+}
+
 # Write one job: name, golden top, candidate netlist, clocks, extra reference options
 write_job() {
-  local name=$1 design=$2 candidate=$3 job_clocks=$4
-  shift 4
+  local name=$1 candidate=$2 job_clocks=$3
+  shift 3
   echo "eqcheck: $name: writing the reference"
-  if ! gatesyn ref --top "$design" $(printf -- '--lib %s ' "$dir"/in/lib/*) -o "$dir/in/ref_$name.v" \
+  if ! gatesyn ref --top "$top" $(printf -- '--lib %s ' "$dir"/in/lib/*) -o "$dir/in/ref_$name.v" \
       --findings "$dir/in/findings_$name.txt" "$@" -f "$file_list" > "$dir/ref_$name.log" 2>&1; then
     tail -n 20 "$dir/ref_$name.log"
     echo "eqcheck: $name: FAIL the reference was not written"
@@ -72,13 +66,13 @@ write_job() {
   fi
   echo "eqcheck: $name: findings $(cut -d' ' -f1 "$dir/in/findings_$name.txt" | sort | uniq -c | xargs)"
   local clock_list
-  clock_list=$(printf "'%s', " ${job_clocks//,/ })
+  clock_list=$(printf "'%s', " $job_clocks)
   cat > "$dir/job_$name.yaml" << EOF
 input_paths:
   - ['in/ref_$name.v', 'in/ref_$name.v.boxes']
   - ['in/$candidate', 'in/ref_$name.v.boxes']
-verilog_design1_top: '$design'
-verilog_design2_top: '$design'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [$libraries_list]
 mode: replace
 golden_x: free
@@ -101,29 +95,27 @@ prove() {
   (cd "$dir" && /usr/bin/time -f "%e s wall, %U s user, %M KB peak" -o "time_$name.txt" \
     eqcheck --config "job_$name.yaml" > "run_$name.log" 2>&1) || status=$?
   tail -n 2 "$dir/run_$name.log" | sed "s/^/eqcheck: $name: /"
-  echo "eqcheck: $name: exit $status after $(cat "$dir/time_$name.txt")"
-  echo "$name $status $(cat "$dir/time_$name.txt")" >> "$dir/results.txt"
+  echo "eqcheck: $name: exit $status after $(tail -n 1 "$dir/time_$name.txt")"
+  echo "$name exit $status, $(tail -n 1 "$dir/time_$name.txt")" >> "$dir/results.txt"
   return "$status"
 }
 
-# Several clocks need the pulse rule off, so glitches and crossings are left unchecked
+# Prove the top with every unit as a box, then each unit in place with the others as boxes. Several
+# clocks need the pulse rule off, so glitches and crossings are left unchecked.
 failed=()
 : > "$dir/results.txt"
-box_options=()
-for unit in $units; do
-  box_options+=(--blackbox "$unit")
-done
-if write_job top "$top" net_top.v "$clocks" "${box_options[@]}"; then
-  prove top || failed+=(top)
-else
-  failed+=(top)
-fi
-for unit in $units; do
-  if write_job "$unit" "$unit" net.v "${unit_clocks[$unit]}"; then
-    prove "$unit" || failed+=("$unit")
+for name in top $units; do
+  boxes=()
+  for unit in $units; do
+    [ "$unit" = "$name" ] || boxes+=("$unit")
+  done
+  cut_units "${boxes[*]}" "net_$name.v"
+  if write_job "$name" "net_$name.v" "$clocks" $(printf -- '--blackbox %s ' "${boxes[@]}"); then
+    prove "$name" || failed+=("$name")
   else
-    failed+=("$unit")
+    failed+=("$name")
   fi
+  rm -f "$dir/in/net_$name.v"
 done
 
 if [ ${#failed[@]} -gt 0 ]; then
