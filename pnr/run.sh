@@ -12,9 +12,9 @@ work=$out/flow
 results=$work/results/asap7/kg_b1c_pnr/base
 failures=()
 
-# Units kept whole through synthesis and layout, each with its clocks where not clk alone
-units="kg_sample_front=clk,ant_clk[0],ant_clk[1] kg_codegen kg_lane_array kg_loop_engine kg_sec_sync
-  kg_acq_engine kg_chan_mgr kg_meas_latch kg_dma kg_regfile"
+# Units kept whole through synthesis and layout
+units="kg_sample_front kg_codegen kg_lane_array kg_loop_engine kg_sec_sync kg_acq_engine kg_chan_mgr
+  kg_meas_latch kg_dma kg_regfile"
 step() { echo "pnr: $*"; }
 timed() { /usr/bin/time -f "%e s wall, %U s user, %M KB peak" -o "$1" "${@:2}"; }
 
@@ -27,7 +27,7 @@ fi
 # Synthesize the reduced build at the slow corner
 mkdir -p "$out/synth"
 step "synthesis of $top from rtl/kg_b1c_pnr.f, log in $out/synth/synth.log"
-if ! SYNTH_KEEP_UNITS="$(echo $units | sed 's/=[^ ]*//g')" timed "$out/synth/time.txt" $SYNTH_RUN $top rtl/kg_b1c_pnr.f syn/kg_b1c_survey.sdc \
+if ! SYNTH_KEEP_UNITS="$(echo $units)" timed "$out/synth/time.txt" $SYNTH_RUN $top rtl/kg_b1c_pnr.f syn/kg_b1c_survey.sdc \
     "$out/synth" "$cores" > "$out/synth/synth.log" 2>&1; then
   tail -n 30 "$out/synth/synth.log"
   step "FAIL synthesis"
