@@ -11,7 +11,7 @@ clocks=$6
 threads=${7:-2}
 units=${8:-}
 wall=${EQUIVALENCE_WALL:-1800}
-memory=${EQUIVALENCE_MEMORY:-6}
+memory=${EQUIVALENCE_MEMORY:-3}
 
 # The checker refuses symbolic links and inputs in its own folder, so the inputs go one folder below
 dir=$(realpath -m "$dir")
@@ -100,23 +100,42 @@ prove() {
   return "$status"
 }
 
-# Prove the top with every unit as a box, then each unit in place with the others as boxes. Several
-# clocks need the pulse rule off, so glitches and crossings are left unchecked.
-failed=()
-: > "$dir/results.txt"
-for name in top $units; do
-  boxes=()
+# Prepare and prove one job: the top with every unit as a box, or one unit in place with the others
+# as boxes
+run_job() {
+  local name=$1 boxes=()
   for unit in $units; do
     [ "$unit" = "$name" ] || boxes+=("$unit")
   done
   cut_units "${boxes[*]}" "net_$name.v"
   if write_job "$name" "net_$name.v" "$clocks" $(printf -- '--blackbox %s ' "${boxes[@]}"); then
-    prove "$name" || failed+=("$name")
+    prove "$name"
   else
-    failed+=("$name")
+    echo "$name no reference" >> "$dir/results.txt"
   fi
   rm -f "$dir/in/net_$name.v"
+}
+
+# Run the jobs side by side, one thread each, as many at once as threads allow. Several clocks need
+# the pulse rule off, so glitches and crossings are left unchecked.
+: > "$dir/results.txt"
+job_threads=$threads
+threads=1
+for name in top $units; do
+  while [ "$(jobs -rp | wc -l)" -ge "$job_threads" ]; do
+    wait -n
+  done
+  run_job "$name" &
 done
+wait
+
+# Every job must have ended with exit status 0
+failed=()
+for name in top $units; do
+  grep -q "^$name exit 0," "$dir/results.txt" || failed+=("$name")
+done
+echo "eqcheck: results"
+sed 's/^/eqcheck:   /' "$dir/results.txt"
 
 if [ ${#failed[@]} -gt 0 ]; then
   echo "eqcheck: FAIL ${failed[*]}"
