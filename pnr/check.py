@@ -13,8 +13,8 @@ CORNERS = {"WC": "slow", "BC": "fast"}
 CHECKS = {"max": "setup", "min": "hold"}
 SLACK = re.compile(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)")
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?(.+?);")
-PORT_DELAY = re.compile(r"^set_(input|output)_delay\s.*?-(min|max)\b.*\[get_ports\s+\{?([^\]}]+)\}?\]")
-CLOCK_PORT = re.compile(r"^create_clock\s.*\[get_ports\s+\{?([^\]}]+)\}?\]")
+PORT_DELAY = re.compile(r"^set_(input|output)_delay\s.*?-(min|max)\b.*\[get_ports\s+(?:\{([^}]*)\}|([^\]\s]+))\]")
+CLOCK_PORT = re.compile(r"^create_clock\s.*\[get_ports\s+(?:\{([^}]*)\}|([^\]\s]+))\]")
 ELAPSED = re.compile(r"Elapsed time: (\S+)\[h:\]min:sec\. .*Peak memory: (\d+)KB")
 
 
@@ -88,17 +88,18 @@ def port_delays(path):
     for line in read(path):
         match = PORT_DELAY.match(line)
         if match:
-            direction, delay, names = match.groups()
-            delays.setdefault((direction, delay), set()).update(names.split())
+            direction, delay, braced, plain = match.groups()
+            delays.setdefault((direction, delay), set()).update((braced or plain).split())
         match = CLOCK_PORT.match(line)
         if match:
-            clocks.update(match.group(1).split())
+            clocks.update((match.group(1) or match.group(2)).split())
     return delays, clocks
 
 
 def matches(port, patterns):
     base = port.split("[")[0]
-    return any(fnmatch.fnmatchcase(port, pattern) or pattern == base for pattern in patterns)
+    return any(pattern in (port, base) or fnmatch.fnmatchcase(port, pattern.replace("[", "[[]"))
+               for pattern in patterns)
 
 
 def seconds(text):
