@@ -55,13 +55,15 @@ if timed "$out/flow_time.txt" make -C "$work" -f "$flow_home/Makefile" \
   $PYTHON pnr/check.py "$work/reports/asap7/kg_b1c_pnr/base" "$work/logs/asap7/kg_b1c_pnr/base" "$results" ||
     failures+=(layout-checks)
 
-  # Prove the routed netlist equal to the RTL, the top with the units as boxes and each unit alone
+  # Prove the routed netlist equal to the RTL, the top with the units as boxes and each unit in place
   step "equivalence of the routed netlist, log in $out/eqcheck.log"
   if timed "$out/eqcheck_time.txt" $EQUIVALENCE_RUN $top rtl/kg_b1c_pnr.f "$results/6_final.v" "$out/synth/stages" \
       "$out/eqcheck" "clk_core ant0_clk ant1_clk" "$cores" "$units" > "$out/eqcheck.log" 2>&1; then
-    grep -E "exit|equivalent" "$out/eqcheck.log"
+    sed -n '/^eqcheck: results/,$p' "$out/eqcheck.log"
   else
-    grep -E "exit|FAIL" "$out/eqcheck.log"
+    grep -E "REJECTED|NOT VERIFIED|INCONCLUSIVE" "$out/eqcheck.log" | head -n 20
+    sed -n '/^eqcheck: results/,$p' "$out/eqcheck.log"
+    tail -n 3 "$out/eqcheck.log"
     failures+=(equivalence)
   fi
   step "equivalence took $(cat "$out/eqcheck_time.txt")"
