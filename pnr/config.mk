@@ -24,10 +24,6 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Leave tie cells as synthesis placed them. Splitting their fan-out puts new ties inside the units
-# and leaves the hierarchical netlist with unit ports that nothing drives, which the proof refuses.
-export SKIP_REPAIR_TIE_FANOUT = 1
-
 # Floorplan
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
