@@ -5,9 +5,10 @@ set_opt_config -keep_module_ports 1
 
 # Leave dead logic in place. The floorplan's dead logic removal takes out cones that cross unit
 # ports and leaves those ports undriven in the hierarchical netlist, which the proof refuses.
-if {[info commands eliminate_dead_logic] ne "" && [info procs eliminate_dead_logic] eq ""} {
-  rename eliminate_dead_logic router_eliminate_dead_logic
-  proc eliminate_dead_logic {args} {
+if {![info exists ::pnr_dead_logic_kept]} {
+  set ::pnr_dead_logic_kept 1
+  rename ::eliminate_dead_logic ::router_eliminate_dead_logic
+  proc ::eliminate_dead_logic {args} {
     puts "pnr: dead logic left in place to keep the unit ports whole"
   }
 }
