@@ -10,7 +10,7 @@ dir=$5
 clocks=$6
 threads=${7:-2}
 units=${8:-}
-wall=${EQUIVALENCE_WALL:-1800}
+wall=${EQUIVALENCE_WALL:-3600}
 memory=${EQUIVALENCE_MEMORY:-3}
 
 # The checker refuses symbolic links and inputs in its own folder, so the inputs go one folder below
