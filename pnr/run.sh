@@ -12,9 +12,9 @@ work=$out/flow
 results=$work/results/asap7/kg_b1c_pnr/base
 failures=()
 
-# Units kept whole through synthesis and layout
-units="kg_sample_front kg_codegen kg_lane_array kg_loop_engine kg_sec_sync kg_acq_engine kg_chan_mgr
-  kg_meas_latch kg_dma kg_regfile"
+# Units kept whole through synthesis and layout, those slowest to prove first
+units="kg_loop_engine kg_lane_array kg_acq_engine kg_chan_mgr kg_dma kg_sample_front kg_regfile kg_codegen
+  kg_sec_sync kg_meas_latch"
 step() { echo "pnr: $*"; }
 timed() { /usr/bin/time -f "%e s wall, %U s user, %M KB peak" -o "$1" "${@:2}"; }
 
