@@ -9,10 +9,39 @@ it from RTL to a routed layout on the ASAP7 PDK with::
    make pnr
 
 The full survey build has about 1.26 million cells after synthesis, far more than the router takes
-in an hour on two cores. The reduced build has 418,609 cells and 58 SRAM macros, which is still past
-40,000 cells, so it is the reduced size that is laid out. It is laid out whole, from one flow
-configuration (``pnr/config.mk``) and one constraint file (``syn/kg_b1c_pnr.sdc``), and not unit by
-unit.
+in an hour on two cores. The reduced build has about 420,000 cells and 58 SRAM macros, which is still
+past 40,000 cells, so it is the reduced size that is laid out. It is laid out as one block, from one
+flow configuration (``pnr/config.mk``) and one constraint file (``syn/kg_b1c_pnr.sdc``). Ten units
+are kept as modules through synthesis and layout, so that the routed netlist can be proved equal to
+the RTL one unit at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kept unit
+     - Instance
+   * - ``kg_sample_front``
+     - ``u_front``
+   * - ``kg_codegen``
+     - ``u_codegen``
+   * - ``kg_lane_array``
+     - ``u_lanes``
+   * - ``kg_loop_engine``
+     - ``u_loop``
+   * - ``kg_sec_sync``
+     - ``u_sync``
+   * - ``kg_acq_engine``
+     - ``u_acq``
+   * - ``kg_chan_mgr``
+     - ``u_mgr``
+   * - ``kg_meas_latch``
+     - ``u_meas``
+   * - ``kg_dma``
+     - ``u_dma``
+   * - ``kg_regfile``
+     - ``u_regs``
+
+Everything outside these units (``kg_b1c_core`` and the top) is flattened into the top module.
 
 Steps
 -----
@@ -21,18 +50,48 @@ Steps
 cannot run. Every output goes to ``build/pnr``.
 
 #. Synthesis of the reduced build at the slow corner with ``syn/kg_b1c_survey.sdc``, as in
-   ``make synth``. The netlist is ``build/pnr/synth/kg_b1c_survey.v``.
+   ``make synth``, with the units above kept in place under their own names and ports. The netlist
+   is ``build/pnr/synth/kg_b1c_survey.v``.
 #. Floorplan, macro placement, placement, clock tree, global and detailed routing, and the final
-   report, by the stock OpenROAD-flow-scripts for ``asap7`` with ``pnr/config.mk``. The flow runs in
-   ``build/pnr/flow`` and its log is ``build/pnr/flow.log``.
+   report, by the stock OpenROAD-flow-scripts for ``asap7`` with ``pnr/config.mk``. The flow reads
+   the netlist with its hierarchy (``OPENROAD_HIERARCHICAL``), and the router keeps the ports of the
+   kept modules, so that buffers, clock trees and repairs stay on one side of each unit port. The
+   flow runs in ``build/pnr/flow`` and its log is ``build/pnr/flow.log``.
 #. The layout checks of ``pnr/check.py`` on the flow's reports.
-#. An equivalence proof of the routed netlist (``6_final.v``) against the RTL, in
-   ``build/pnr/eqcheck``.
+#. The equivalence proof of the routed netlist (``6_final.v``) against the RTL, in
+   ``build/pnr/eqcheck``, with its log in ``build/pnr/eqcheck.log``.
 #. A gate-level run of ``top_smoke`` on the synthesized netlist, started from unknown values, with
    the output checker ``rtl/chk/kg_top_outputs_chk.sv`` bound to the top.
 
-You can set ``PNR_CORES`` (2 by default) for the synthesis threads and the flow's ``NUM_CORES``.
-``tools/README.rst`` names the tool that runs each step.
+The equivalence proof and the gate-level run follow the layout, so you can expect one call to take
+about as long as the layout and the proof together. You can set ``PNR_CORES`` (2 by default) for
+the synthesis threads, the flow's ``NUM_CORES`` and the number of proof jobs that run at once. ``tools/README.rst``
+names the tool that runs each step.
+
+Equivalence
+-----------
+
+The routed netlist is proved unit by unit, in eleven jobs that all read the same ``6_final.v``.
+A proof of the whole flat netlist had no answer after 46 minutes on one thread, and a second one
+with registers paired one to one was stopped without an answer after 10 minutes, so the whole
+netlist is not proved in one job.
+
+#. The top job proves the logic outside the units, with all ten units as boxes whose pins are
+   compared.
+#. Each unit job proves one unit in place, with the other nine as boxes. A unit is proved inside
+   the top rather than alone, because several units have interface ports whose widths come from
+   parameters that only the instantiation in ``kg_b1c_core`` sets.
+
+For each job the reference is written from the RTL with the boxed units as black boxes, and the
+candidate is a copy of the routed netlist without those modules. The jobs run side by side on one
+thread each, the slowest first. Every job must end with exit status 0 within its own budget of
+3,600 s and 3 GB (``EQUIVALENCE_WALL`` and ``EQUIVALENCE_MEMORY`` change them). A job that ends any other way fails the step, as does a unit
+that the routed netlist no longer has as a module.
+
+Every job compares registers freely, not one to one, and requires each power-up state of the
+netlist to behave as some power-up state of the RTL (mode ``replace``). An unknown value of the RTL
+is one that the netlist must match whatever it is, so no unknown is left free. Because
+the design has three clocks, glitches and clock crossings are not checked.
 
 Constraints
 -----------
@@ -91,6 +150,9 @@ Floorplan
      - automatic, with a 4 um halo
    * - Routing layers
      - M2 to M7, as the platform sets them
+   * - Hierarchy
+     - the netlist is read with its kept units (``OPENROAD_HIERARCHICAL``), and no stage adds a port
+       to a kept unit or moves logic across one
 
 The macros take about 79,000 um\ :sup:`2` of the 142,102 um\ :sup:`2` of cell area that synthesis
 reports, so the standard cells fill about 30 % of the rows left between them.
@@ -108,19 +170,28 @@ Checks
    * - Setup and hold
      - The worst slack is zero or more at both corners, with propagated clocks and the parasitics
        extracted from the routed layout
+   * - Port delays
+     - Every port bit of the top but the clocks has both a minimum and a maximum input or output
+       delay in the flow's final constraints (``6_final.sdc``)
    * - Equivalence
-     - The routed netlist is proved equal to the RTL (exit status 0)
+     - Each of the eleven jobs ends with exit status 0
    * - Gate-level run
-     - ``top_smoke`` passes from unknown values, and every valid, ready, interrupt and gain output
-       is known on every core cycle after the reset is released (the write last-beat flag only
-       with its valid)
+     - ``top_smoke`` passes from unknown values, and every valid, ready, last, interrupt and gain
+       output is known on every core cycle after the reset is released
+
+``pnr/check.py`` reads the routing, slack and timing reports of the flow and fails when a report or
+a figure in it is missing. It also prints the wall time and peak memory of each layout step.
 
 Results
 -------
 
-These figures come from one call of ``make pnr`` on commit a3db6ea, with the hold margin of
-``pnr/config.mk``, on two cores of a loaded machine. An earlier run without the margin, made step by
-step on commit dabf833, missed hold at the fast corner by 2.2 ps on four SRAM write data pins.
+``make pnr`` has not yet passed in one call. The figures below come from the steps run one at a
+time on this branch, with the commands and settings of ``pnr/run.sh``, on a machine shared with
+other jobs (load average about 20 on 8 cores). The RTL is that of the merge commit 1ea527c, in
+which every out-of-range read is defined. The synthesis and the gate-level run are those of
+``make pnr``. The layout was restarted twice when the hierarchical netlist of the router showed
+faults, and the last restart, with the flow settings of commit 0013c94, had not reached the
+final report when these figures were written.
 
 .. list-table::
    :header-rows: 1
@@ -129,38 +200,75 @@ step on commit dabf833, missed hold at the fast corner by 2.2 ps on four SRAM wr
    * - Figure
      - Result
    * - Cells after synthesis
-     - 422,814, of which 108,745 are registers, with the 58 SRAM macros (18 ``fakeram7_2048x39``,
-       18 ``fakeram7_256x34``, 8 ``fakeram7_128x64``, 8 ``fakeregfile_64x64``, 4
-       ``fakeram7_64x256``, 2 ``fakeram7_256x32``), 142,178 um\ :sup:`2`
+     - 433,971, of which 111,319 are registers, with the 58 SRAM macros, 143,294 um\ :sup:`2`
    * - Worst slack after synthesis (slow corner, ideal clock)
-     - -132.1 ps in the acquisition tracker, -73.7 ps in a lane NCO and -62.4 ps in the loop filter,
-       15 endpoints in all. Synthesis's own layout estimate calls the clock met with 1 ps to spare.
-       Layout meets setup with wide margins, as the rows below show
-   * - Design area after routing
-     - 147,913 um\ :sup:`2`, 46 % of the core
-   * - Routing
-     - 478,255 signal nets, none unrouted
-   * - Router DRC violations
-     - 0
-   * - Setup, slow corner (WC)
-     - met, worst slack 438.1 ps
-   * - Hold, slow corner (WC)
-     - met, worst slack 42.6 ps
-   * - Setup, fast corner (BC)
-     - met, worst slack 1,286.8 ps
-   * - Hold, fast corner (BC)
-     - met, worst slack 11.2 ps
-   * - Run time and memory
-     - synthesis 188 s wall (287 s of processor time, 2.6 GB), layout 34.0 min in all steps
-       (clock tree 7 min, global routing 4.6 min, detailed routing 5.9 min), at most 5.5 GB
-   * - Equivalence of the routed netlist
-     - no result. The proof had been running for about 40 minutes of its hour when this release was
-       made, and its result is not recorded here
+     - -111.3 ps in the loop filter (3 endpoints) and -70.1 ps in the acquisition tracker (123
+       endpoints). Synthesis's own layout estimate calls the clock met with 26 ps to spare
+   * - Synthesis time and memory
+     - 463 s wall at 2 threads (249 s of processor time), 2.7 GB
+   * - Equivalence of the synthesized netlist
+     - all eleven jobs equivalent (exit 0), in 1,976 s wall at two jobs at a time and 0.91 GB at
+       most, as the table below gives
+   * - Equivalence of the router's netlist
+     - @EQROUTED@
    * - Gate-level run
-     - not reached in this call, because it follows the proof. In the earlier run on commit
-       dabf833, ``top_smoke`` passed on the synthesized netlist from unknown values (12 checks,
-       0 failed, 184 s wall), and the output checker found every control output but the write
-       last-beat flag known on all 14,655 cycles after reset
+     - ``top_smoke`` passed on the synthesized netlist from unknown values (12 checks, 0 failed,
+       131 s wall), and the output checker found every control output known on all 14,655 core
+       cycles after reset
+   * - Layout checks
+     - @LAYOUT@
+
+.. list-table:: Proof of the synthesized netlist, two jobs at a time, one thread each
+   :header-rows: 1
+
+   * - Job
+     - Result
+     - Wall time
+     - Peak memory
+   * - ``top``
+     - exit 0, equivalent
+     - 9 s
+     - 0.07 GB
+   * - ``kg_codegen``
+     - exit 0, equivalent
+     - 70 s
+     - 0.38 GB
+   * - ``kg_sample_front``
+     - exit 0, equivalent
+     - 138 s
+     - 0.38 GB
+   * - ``kg_lane_array``
+     - exit 0, equivalent
+     - 606 s
+     - 0.83 GB
+   * - ``kg_sec_sync``
+     - exit 0, equivalent
+     - 32 s
+     - 0.36 GB
+   * - ``kg_acq_engine``
+     - exit 0, equivalent
+     - 493 s
+     - 0.86 GB
+   * - ``kg_chan_mgr``
+     - exit 0, equivalent
+     - 378 s
+     - 0.44 GB
+   * - ``kg_meas_latch``
+     - exit 0, equivalent
+     - 32 s
+     - 0.35 GB
+   * - ``kg_loop_engine``
+     - exit 0, equivalent
+     - 1,691 s
+     - 0.77 GB
+   * - ``kg_dma``
+     - exit 0, equivalent
+     - 307 s
+     - 0.44 GB
+   * - ``kg_regfile``
+     - exit 0, equivalent
+     - 133 s
+     - 0.40 GB
 
 Known limits
 ------------
@@ -169,18 +277,23 @@ Known limits
   repairs hold on estimated wires after the clock tree, and the extracted wires of the routed layout
   took 2.2 ps more from four SRAM write data paths than the repair had left.
 * The platform's fast-corner library of simple cells has no arc group for the ``A`` to ``Y`` arcs of
-  ``XOR2`` and ``XNOR2`` cells that the slow one has (warning STA-1122, 36 times), so these arcs are
-  left out of the fast-corner timing.
-* No equivalence proof of a routed netlist has ended. In the earlier run it had no answer after
-  about 2,000 s on one thread, when it was stopped for lack of time, and the proof of the run above
-  had not ended when this release was made. ``make pnr`` has therefore never passed. A trial proof of the synthesized netlist had no answer after 46 minutes on
-  one thread, when it was stopped to keep the memory of all jobs under 9 GB. The proof must
-  treat unknown values in the RTL as free, because the RTL reads past the end of two arrays
-  (``rtl/common/kg_ram_1r1w.sv`` and ``rtl/acq/kg_acq_snapshot.sv``), and glitches and clock
-  crossings are not checked because the design has three clocks.
+  ``XOR2`` and ``XNOR2`` cells that the slow one has (warning STA-1122), so these arcs are left out
+  of the fast-corner timing.
+* Keeping the units costs timing in synthesis, because no logic crosses a unit port. The worst
+  slack of synthesis went from -132.1 ps with the design flat to -211.0 ps with the units kept,
+  before the out-of-range reads were defined, and is -111.3 ps after.
+* The proof is split at the ports of the ten units. A job compares the boxed units at their pins
+  only, so a fault that the netlist and the RTL share at a unit port, or in the boxes themselves, is
+  left to the job of that unit. Glitches and clock crossings are not checked, because the design has
+  three clocks, and the SRAM macros are compared at their pins as the library describes them.
+* Every proof starts from the power-up states of the netlist (``mode: replace``), each of which must
+  behave as some power-up state of the RTL. A register that the RTL never resets can therefore take
+  any start value in both.
 * The gate-level run uses the synthesized netlist, not the routed one, and runs without timing.
-* ``m_axi_wlast`` was unknown after reset until the DMA writer had filled its first slot in the run
-  above. The writer's last-beat registers now have a reset, and the output checker counts
-  ``m_axi_wlast`` among the control outputs, but the gate-level run was not repeated on that change.
-* The run above is the first in one ``make pnr`` call. It went through synthesis, layout and the
-  layout checks in one call, and it was still in the equivalence proof when this release was made.
+* The unit netlists can be proved only while the router keeps every unit port whole. Two of its
+  steps did not, and both were found by the proof refusing the netlist. Global placement added up
+  to 130 ports to each unit until the hook of ``tools/`` set ``-keep_module_ports`` in every stage,
+  because the router's own ``PNR_KEEP_MODULES`` had no effect. The floorplan's dead logic removal
+  took out cones that cross unit ports and left 360 nets of the top without a driver and 962 unit
+  pins unconnected in the hierarchical netlist, although the flat connectivity was complete. The
+  hook therefore leaves dead logic in place (4,521 instances).
