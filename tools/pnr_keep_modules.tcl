@@ -3,6 +3,10 @@
 # Set before any step of each stage, as the router reads it when a step starts
 set_opt_config -keep_module_ports 1
 
+# Keep timing-driven placement from rebuilding logic, which left unit inputs undriven in the
+# hierarchical netlist although the ports were kept
+set_opt_config -placement_remap 0
+
 # Leave dead logic in place. The floorplan's dead logic removal takes out cones that cross unit
 # ports and leaves those ports undriven in the hierarchical netlist, which the proof refuses.
 if {![info exists ::pnr_dead_logic_kept]} {
