@@ -3,16 +3,13 @@
 # Set before any step of each stage, as the router reads it when a step starts
 set_opt_config -keep_module_ports 1
 
-# Keep timing-driven placement from rebuilding logic, which left unit inputs undriven in the
-# hierarchical netlist although the ports were kept
-set_opt_config -placement_remap 0
-
-# Leave dead logic in place. The floorplan's dead logic removal takes out cones that cross unit
-# ports and leaves those ports undriven in the hierarchical netlist, which the proof refuses.
-if {![info exists ::pnr_dead_logic_kept]} {
-  set ::pnr_dead_logic_kept 1
-  rename ::eliminate_dead_logic ::router_eliminate_dead_logic
-  proc ::eliminate_dead_logic {args} {
-    puts "pnr: dead logic left in place to keep the unit ports whole"
+# Leave dead logic and synthesis buffers in place. The floorplan's dead logic removal and the
+# buffer removal before timing-driven placement take out cells at unit ports and leave those ports
+# undriven in the hierarchical netlist, although the flat nets stay whole, and the proof refuses it.
+foreach command {eliminate_dead_logic remove_buffers} {
+  if {![info exists ::pnr_kept($command)]} {
+    set ::pnr_kept($command) 1
+    rename ::$command ::router_$command
+    proc ::$command {args} "puts {pnr: $command skipped to keep the unit ports whole}"
   }
 }
