@@ -185,13 +185,15 @@ a figure in it is missing. It also prints the wall time and peak memory of each 
 Results
 -------
 
-``make pnr`` has not yet passed in one call. The figures below come from the steps run one at a
-time on this branch, with the commands and settings of ``pnr/run.sh``, on a machine shared with
-other jobs (load average about 20 on 8 cores). The RTL is that of the merge commit 1ea527c, in
-which every out-of-range read is defined. The synthesis and the gate-level run are those of
-``make pnr``. The layout was restarted twice when the hierarchical netlist of the router showed
-faults, and the last restart, with the flow settings of commit 0013c94, had not reached the
-final report when these figures were written.
+``make pnr`` has not yet passed in one call, and no layout with the units kept has been routed.
+The figures below come from the steps run one at a time on this branch, with the commands and
+settings of ``pnr/run.sh``, on a machine shared with other jobs (load average about 20 on 8 cores).
+The RTL is that of the merge commit 1ea527c, in which every out-of-range read is defined. The
+synthesis and the gate-level run are those of ``make pnr``. The layout was restarted four times
+as the proof or a count of undriven nets found steps of the router that break the unit ports, and
+the proof of the router's netlist was run on the netlist it writes after the floorplan stage
+(``2_floorplan.odb``, written by ``write_verilog``), with the hook of commit d1fd432, which skips
+the same floorplan step as the final one.
 
 .. list-table::
    :header-rows: 1
@@ -209,14 +211,21 @@ final report when these figures were written.
    * - Equivalence of the synthesized netlist
      - all eleven jobs equivalent (exit 0), in 1,976 s wall at two jobs at a time and 0.91 GB at
        most, as the table below gives
-   * - Equivalence of the router's netlist
-     - @EQROUTED@
+   * - Equivalence of the router's netlist after the floorplan stage
+     - all eleven jobs equivalent (exit 0), in 1,154 s wall at two jobs at a time and 0.82 GB at
+       most (``kg_loop_engine`` 1,051 s, ``kg_lane_array`` 436 s, ``kg_acq_engine`` 332 s, the
+       others under 205 s). Each job dropped 51,634 candidate instances that drive nothing it
+       compares, the tap cells and the dead logic that the floorplan now keeps among them
+   * - Equivalence of the routed netlist
+     - not run, because no layout with the last hook was routed
    * - Gate-level run
      - ``top_smoke`` passed on the synthesized netlist from unknown values (12 checks, 0 failed,
        131 s wall), and the output checker found every control output known on all 14,655 core
        cycles after reset
    * - Layout checks
-     - @LAYOUT@
+     - not run on a routed layout with the units kept. The port delay check of ``pnr/check.py`` was
+       tried on the floorplan constraints of an earlier run: all 376 port bits but the three clocks
+       have both delays, and it names a port whose minimum delay is taken away
 
 .. list-table:: Proof of the synthesized netlist, two jobs at a time, one thread each
    :header-rows: 1
@@ -290,10 +299,14 @@ Known limits
   behave as some power-up state of the RTL. A register that the RTL never resets can therefore take
   any start value in both.
 * The gate-level run uses the synthesized netlist, not the routed one, and runs without timing.
-* The unit netlists can be proved only while the router keeps every unit port whole. Two of its
-  steps did not, and both were found by the proof refusing the netlist. Global placement added up
-  to 130 ports to each unit until the hook of ``tools/`` set ``-keep_module_ports`` in every stage,
-  because the router's own ``PNR_KEEP_MODULES`` had no effect. The floorplan's dead logic removal
-  took out cones that cross unit ports and left 360 nets of the top without a driver and 962 unit
-  pins unconnected in the hierarchical netlist, although the flat connectivity was complete. The
-  hook therefore leaves dead logic in place (4,521 instances).
+* The unit netlists can be proved only while the router keeps every unit port whole. Three of its
+  steps did not, and each was found by the proof refusing the netlist or by a count of the nets of
+  the top that nothing drives. Global placement added up to 130 ports to each unit until the hook of
+  ``tools/`` set ``-keep_module_ports`` in every stage, because the router's own setting for it had
+  no effect. The floorplan's dead logic removal left 360 nets of the top without a driver and 962
+  unit pins unconnected, and the buffer removal before timing-driven placement left 64 and 370, in
+  the hierarchical netlist, although the flat connectivity stayed complete. The hook therefore
+  skips both steps, so that the dead logic (4,521 instances) and the buffers of synthesis (1,572)
+  stay in the layout.
+* Later stages (clock tree, repairs after placement and routing) have not been seen to keep the
+  unit ports whole, because no layout with the last hook reached them before this release.
