@@ -9,7 +9,7 @@ it from RTL to a routed layout on the ASAP7 PDK with::
    make pnr
 
 The full survey build has about 1.26 million cells after synthesis, far more than the router takes
-in an hour on two cores. The reduced build has about 420,000 cells and 58 SRAM macros, which is still
+in an hour on two cores. The reduced build has about 434,000 cells and 58 SRAM macros, which is still
 past 40,000 cells, so it is the reduced size that is laid out. It is laid out as one block, from one
 flow configuration (``pnr/config.mk``) and one constraint file (``syn/kg_b1c_pnr.sdc``). Ten units
 are kept as modules through synthesis and layout, so that the routed netlist can be proved equal to
