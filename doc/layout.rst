@@ -190,10 +190,11 @@ The figures below come from the steps run one at a time on this branch, with the
 settings of ``pnr/run.sh``, on a machine shared with other jobs (load average about 20 on 8 cores).
 The RTL is that of the merge commit 1ea527c, in which every out-of-range read is defined. The
 synthesis and the gate-level run are those of ``make pnr``. The layout was restarted four times
-as the proof or a count of undriven nets found steps of the router that break the unit ports, and
-the proof of the router's netlist was run on the netlist it writes after the floorplan stage
-(``2_floorplan.odb``, written by ``write_verilog``), with the hook of commit d1fd432, which skips
-the same floorplan step as the final one.
+as the proof or a count of undriven nets found steps of the router that break the unit ports (see
+the known limits), and none of the restarts was routed. The proof of the router's netlist was run
+on the netlist it writes after the floorplan stage (``2_floorplan.odb``, written by
+``write_verilog``), with the hook of commit d1fd432, which skips the same floorplan step as the
+last one.
 
 .. list-table::
    :header-rows: 1
@@ -299,14 +300,20 @@ Known limits
   behave as some power-up state of the RTL. A register that the RTL never resets can therefore take
   any start value in both.
 * The gate-level run uses the synthesized netlist, not the routed one, and runs without timing.
-* The unit netlists can be proved only while the router keeps every unit port whole. Three of its
-  steps did not, and each was found by the proof refusing the netlist or by a count of the nets of
-  the top that nothing drives. Global placement added up to 130 ports to each unit until the hook of
-  ``tools/`` set ``-keep_module_ports`` in every stage, because the router's own setting for it had
-  no effect. The floorplan's dead logic removal left 360 nets of the top without a driver and 962
-  unit pins unconnected, and the buffer removal before timing-driven placement left 64 and 370, in
-  the hierarchical netlist, although the flat connectivity stayed complete. The hook therefore
-  skips both steps, so that the dead logic (4,521 instances) and the buffers of synthesis (1,572)
-  stay in the layout.
-* Later stages (clock tree, repairs after placement and routing) have not been seen to keep the
-  unit ports whole, because no layout with the last hook reached them before this release.
+* ``make pnr`` still fails at the proof of the routed netlist, because global placement breaks
+  unit ports in the hierarchical netlist. The unit netlists can be proved only while the router
+  keeps every unit port whole, and three of its steps did not. Each was found by the proof
+  refusing the netlist or by a count of the nets of the top that nothing drives. Global placement
+  added up to 130 ports to each unit until the hook of ``tools/`` set ``-keep_module_ports`` in
+  every stage, because the router's own setting for it had no effect. The floorplan's dead logic
+  removal left 360 nets of the top without a driver and 962 unit pins unconnected, although the
+  flat connectivity stayed complete, so the hook skips it and the dead logic (4,521 instances)
+  stays in the layout. After that the floorplan netlist is whole and proves equal, as the results
+  above give.
+* The buffer removal before timing-driven placement leaves 64 nets of the top undriven and 370 unit
+  pins unconnected when it is run alone on the placed design, so the hook skips it as well. With
+  both steps skipped, the netlist after global placement still had 65 undriven nets and 370
+  unconnected pins, so another step of timing-driven global placement breaks the same ports. It
+  has not been found. ``GPL_TIMING_DRIVEN = 0`` in ``pnr/config.mk`` would avoid both, at a cost in
+  timing that has not been measured, and the clock tree and the repairs after placement and routing
+  have not been seen to keep the unit ports whole either.
