@@ -186,6 +186,7 @@ Results
 -------
 
 ``make pnr`` has not yet passed in one call, and no layout with the units kept has been routed.
+The run that the lead makes on the release tree is the first with placement without timing.
 The figures below come from the steps run one at a time on this branch, with the commands and
 settings of ``pnr/run.sh``, on a machine shared with other jobs (load average about 20 on 8 cores).
 The RTL is that of the merge commit 1ea527c, in which every out-of-range read is defined. The
@@ -312,8 +313,11 @@ Known limits
   above give.
 * The buffer removal before timing-driven placement leaves 64 nets of the top undriven and 370 unit
   pins unconnected when it is run alone on the placed design, so the hook skips it as well. With
-  both steps skipped, the netlist after global placement still had 65 undriven nets and 370
-  unconnected pins, so another step of timing-driven global placement breaks the same ports. It
-  has not been found. ``GPL_TIMING_DRIVEN = 0`` in ``pnr/config.mk`` would avoid both, at a cost in
-  timing that has not been measured, and the clock tree and the repairs after placement and routing
-  have not been seen to keep the unit ports whole either.
+  both steps skipped, the netlist after timing-driven global placement still had 65 undriven nets
+  and 370 unconnected pins. Global placement therefore runs without timing
+  (``GPL_TIMING_DRIVEN = 0``). In a trial run with that setting (commit 478374e, the variable given
+  on the command line), the netlists after global placement and after resizing had no undriven net
+  and no unconnected unit pin, and the top, ``kg_sec_sync``, ``kg_meas_latch`` and ``kg_codegen``
+  jobs proved the resized netlist equal. The cost of this setting in timing has not been measured,
+  and the clock tree and the repairs after placement and routing have not been seen to keep the unit
+  ports whole, because no layout with it went past resizing before this release.

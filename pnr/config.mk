@@ -24,6 +24,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Place without timing, because timing-driven global placement leaves unit ports unconnected in the
+# hierarchical netlist, and the unit-by-unit proof refuses that netlist
+export GPL_TIMING_DRIVEN = 0
+
 # Floorplan
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
