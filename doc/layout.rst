@@ -301,9 +301,8 @@ Known limits
   behave as some power-up state of the RTL. A register that the RTL never resets can therefore take
   any start value in both.
 * The gate-level run uses the synthesized netlist, not the routed one, and runs without timing.
-* ``make pnr`` still fails at the proof of the routed netlist, because global placement breaks
-  unit ports in the hierarchical netlist. The unit netlists can be proved only while the router
-  keeps every unit port whole, and three of its steps did not. Each was found by the proof
+* The unit netlists can be proved only while the router keeps every unit port whole in the
+  hierarchical netlist that it writes, and three of its steps did not. Each was found by the proof
   refusing the netlist or by a count of the nets of the top that nothing drives. Global placement
   added up to 130 ports to each unit until the hook of ``tools/`` set ``-keep_module_ports`` in
   every stage, because the router's own setting for it had no effect. The floorplan's dead logic
