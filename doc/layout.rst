@@ -186,7 +186,7 @@ Results
 -------
 
 ``make pnr`` has not yet passed in one call, and no layout with the units kept has been routed.
-The run that the lead makes on the release tree is the first with placement without timing.
+No layout has yet been made with placement without timing past resizing.
 The figures below come from the steps run one at a time on this branch, with the commands and
 settings of ``pnr/run.sh``, on a machine shared with other jobs (load average about 20 on 8 cores).
 The RTL is that of the merge commit 1ea527c, in which every out-of-range read is defined. The
