@@ -194,6 +194,8 @@ module kg_tb_env
   arrival_t dump_entries[$];
   int track_checked;
   int meas_checked;
+  int taps_checked;
+  int taps_unchecked;
   int track_count[MAX_CHANNELS];
   int meas_count[MAX_CHANNELS];
   longint last_track_sample;
@@ -704,11 +706,14 @@ module kg_tb_env
     end
 
     // Taps of the interval
+    if (check_taps && !model.start_known) taps_unchecked++;
     if (check_taps && model.start_known) begin
       longint taps[NUM_TAPS][2];
       longint first = (interval_start[channel] >= 0) ? interval_start[channel] : model.start_sample;
-      if (expected_taps(channel, first, sample - 1, taps)) begin
+      if (!expected_taps(channel, first, sample - 1, taps)) taps_unchecked++;
+      else begin
         int prompt = FULL_QMBOC ? TAP_QMBOC_P : TAP_PILOT_P;
+        taps_checked++;
         ok = record.pilot_i == 32'(taps[prompt][0]) && record.pilot_q == 32'(taps[prompt][1]) &&
             record.data_i == 32'(taps[TAP_DATA_P][0]) && record.data_q == 32'(taps[TAP_DATA_P][1]);
         check(ok, $sformatf(
