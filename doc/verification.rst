@@ -253,8 +253,12 @@ Tests
      - Each clock domain's reset alone in mid-traffic, with an access in the first cycle after each
    * - ``top_random_init``
      - The tops started from a random state
-   * - ``top_lock`` (long), ``top_sustained`` (long)
-     - Lock on generated satellites (known issue), and the 30 ms sustained-correlation target
+   * - ``top_lock`` (long)
+     - Lock on generated satellites (known issue)
+   * - ``top_sustained`` (long)
+     - The 30 ms sustained-correlation target. Every channel tracks with search jobs of several
+       satellites queued throughout, a continuous raw capture, measurement epochs every 0.1 ms and
+       write backpressure, and every dump's taps are checked against the reference model
    * - ``top_search_lock`` (long)
      - A host search job of one code block and three coarse bins on a 45 dB-Hz satellite, its peak
        against the generator, the handoff to the lowest free channel bit for bit against the handoff
@@ -375,7 +379,8 @@ Targets
      - How it is measured
    * - Sustained correlation for 30 ms with all channels, DMA active and 50 % AXI backpressure
      - ``make test-long`` (``top_sustained``)
-     - Lane late counts, FIFO overflow counts and the loop engine's worst latency read back at the end
+     - Each update timed by the testbench from its dump, every dump's taps, and the counters read back
+       at the end, as given in "Sustained correlation" below
    * - Search array busy at least 90 %
      - ``make test-long`` (``acq_busy_target``)
      - ``accum_cycles`` over ``active_cycles`` over two eleven-bin, four-block jobs
@@ -876,6 +881,70 @@ unbounded proof, or ``mode bmc`` with ``depth`` for a bounded one, since ``forma
 to report the kind. Start the harness in reset from a register with an initial value, because the
 front end does not honour an initial assumption, and give each assertion a label so that a failure
 names it.
+
+Sustained correlation
+~~~~~~~~~~~~~~~~~~~~~
+
+``top_sustained`` first lets the acquisition engine fill a 10 ms snapshot with no channel running. It
+then queues search jobs, starts every channel, arms the measurements and the raw capture, clears the
+acquisition counters and runs for 30 ms of sample time (9.82 M core cycles in either build). Every
+millisecond it checks the records that have arrived, takes the search results, tops up the job queue
+and reads ``ACQ_STATUS``. The load during the window is the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Source
+     - Setting
+   * - Channels
+     - Every channel (48 in survey, 16 in lite), on eight generated satellites of 40 to 50 dB-Hz, on
+       both antennas in survey. The satellites' code phases lie within 0.1 chip of each other, so
+       every channel dumps within two samples of the others and each dump of a channel meets all the
+       others at the loop engine
+   * - Search
+     - Jobs of 11 coarse bins and two code blocks, one generated satellite after another on the
+       frozen snapshot. Two jobs are kept waiting in the queue, so the array never runs dry
+   * - Raw capture
+     - Continuous, raw FIFO samples of antenna 0 (one block every 48 samples in survey and every
+       192 in lite)
+   * - Measurements
+     - An epoch every 0.1 ms
+   * - Tracking records
+     - One per dump, every millisecond during pull-in
+   * - AXI writes
+     - ``WREADY`` high with probability 0.5, ``AWREADY`` with 0.7, and each write response delayed by
+       0 to 24 cycles
+
+The test checks the following. The update monitor of "Reference model" in
+``doc/spec/verification_models.rst`` gives the latency figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Pass condition
+   * - Update latency
+     - Every update accepted by its lane no more than 2,000 cycles after the slot start of its dump's
+       last sample, no dump left without an update, and no dump waiting longer at the end
+   * - ``LOOP_LATENCY``
+     - Equal to the worst latency from acceptance that the monitor saw, and at most 384 cycles
+   * - Taps
+     - The prompt taps of every tracking record equal to the reference model. The first record of a
+       channel whose start sample is not yet known is held and checked once the measurements give it
+   * - Records
+     - Every tracking record at its predicted dump with its labels, every measurement record equal to
+       the model, and every channel's next dump not overdue at the end
+   * - Raw capture
+     - Blocks without a gap, every sample equal to the one sent, and at least one block per 48 (192)
+       samples of the window
+   * - Search array
+     - ``JOB_ACTIVE`` set at every millisecond read, ``ACQ_ACTIVE_CYCLES`` at least 99 % of the
+       window's cycles, and ``ACQ_ACCUM_CYCLES`` at least 90 % of ``ACQ_ACTIVE_CYCLES``
+   * - Counters
+     - ``LANE_COUNTS``, ``RING_STATUS``, ``FE_OVERFLOW`` and ``MEAS_MISSED`` zero, and ``FE_UNDERRUN``
+       and ``FE_REALIGN`` unchanged over the window
 
 Results
 -------

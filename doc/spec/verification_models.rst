@@ -115,6 +115,13 @@ labels of the closed interval and the taps of the interval, in (sample, channel)
 measurement record must equal the model at its epoch. The raw capture is checked sample for sample against the
 samples sent, and the decimated source against the decimator's taps and thresholds.
 
+The update monitor (``kg_update_watch``, bound to the loop engine) notes the cycle of every slot start and takes each
+dump the engine accepts at the slot start of the dump's last sample, the sample before ``dump_event_t.sample``.
+It pairs every update the lanes accept with the oldest waiting dump of the same channel and generation, in
+acceptance order, and keeps the count of updates, the worst and mean latency from the dump, the worst latency from
+the engine's acceptance (the quantity of ``LOOP_LATENCY``), the updates over the limit and the dumps left without an
+update. The tests read these from ``kg_update_watch_pkg``.
+
 Floating-point model
 --------------------
 
@@ -144,8 +151,10 @@ Test                  What it checks
 ``top_random_init``   the same checks started from a random initial state
 ``top_lock``          (long) pull-in to ``TRACK_LOCKED``, soft-symbol signs against the generator's symbols once
                       polarity is taken from the pilot prompt and the true secondary chip
-``top_sustained``     (long) every channel for 30 ms with 50% write backpressure: no drop, no late update, no
-                      overflow, worst loop latency and every record in order
+``top_sustained``     (long) every channel for 30 ms, all dumping within a few samples of each other, with search
+                      jobs queued throughout, continuous raw capture and 50% write backpressure: every dump's taps,
+                      every update within 2,000 cycles of its dump, no drop, late update, missed epoch or ring error,
+                      and the array busy over the window
 ``top_search_lock``   (long) a host search job, its peak against the generator, the handoff START bit for bit,
                       the start within a quarter chip and 62.5 Hz of the generator, and pull-in to lock
 ``top_search_absent`` an absent code fails and starts nothing, a present code on the same snapshot passes

@@ -138,9 +138,18 @@ if (1) begin : top_sustained
     automatic int active_seen = 0;
     automatic int busy_seen = 0;
     automatic int raw_expected;
+    automatic logic [31:0] underruns[2];
+    automatic logic [31:0] realigns[2];
 
     env.setup("top_sustained", 64'd32_000_000);
     foreach (satellites[s]) satellites[s] = env.add_satellite(real'(env.random.range(40, 50)));
+
+    // Line the code phases up within a tenth of a chip, so every channel dumps within a few samples of the others
+    // and each epoch queues all of them at the loop engine, the worst case for the update latency
+    foreach (satellites[s]) begin
+      env.generator.satellites[satellites[s]].code_phase0 = env.generator.satellites[satellites[0]].code_phase0 +
+          0.1 * env.random.uniform();
+    end
     env.quiet = 1'b1;
     env.power_up();
     env.wait_codegen_ready(300_000);
@@ -176,6 +185,10 @@ if (1) begin : top_sustained
     env.enable_measurements(n + 100, SAMPLE_RATE_HZ / 10000);
     env.raw_entries.delete();
     env.arm_capture(RAW_ANTENNA, 1'b0, n + 200, 0, 1'b1);
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      env.read("FE_UNDERRUN", underruns[antenna], antenna);
+      env.read("FE_REALIGN", realigns[antenna], antenna);
+    end
     env.write("ACQ_CLEAR", 1);
     window_start = env.cycle;
     run_start = env.cycle;
@@ -248,6 +261,12 @@ if (1) begin : top_sustained
     for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
       env.read("FE_OVERFLOW", value, antenna);
       env.check(value == 0, $sformatf("antenna %0d overflow count %0d", antenna, value));
+      env.read("FE_UNDERRUN", value, antenna);
+      env.check(value == underruns[antenna], $sformatf(
+                "antenna %0d underrun count %0d, %0d before the window", antenna, value, underruns[antenna]));
+      env.read("FE_REALIGN", value, antenna);
+      env.check(value == realigns[antenna], $sformatf(
+                "antenna %0d realignment count %0d, %0d before the window", antenna, value, realigns[antenna]));
     end
     env.read("MEAS_MISSED", value);
     env.check(value == 0, $sformatf("missed epochs %0d", value));
