@@ -967,9 +967,8 @@ table says otherwise. The wall times were taken on the shared machine under load
      - Wall time
    * - ``top_sustained``
      - survey, lite
-     - pass (16,034 and 5,354 checks), 9,820,799 cycles in survey, on the tree with the last timing
-       changes
-     - 5 min, 3 min
+     - fails in survey (known issue, see below), passes in lite. See the table below for the figures
+     - 7 min, 4 min
    * - ``acq_busy_target``
      - survey, lite, reduced
      - pass, 96.6 % array busy (99.5 % in the reduced build)
@@ -1025,6 +1024,56 @@ table says otherwise. The wall times were taken on the shared machine under load
      - pass (270 ms). Each channel made one step 120 to 160 ms after its start. The survey run was
        made on the tree before the pull-in FLL change
      - 43 min, 19 min
+
+The ``top_sustained`` runs of the table above were made under the simulator with the load of
+"Sustained correlation", each beside one Verilator build. The window is 30 ms of sample time after
+the 10 ms snapshot, and the latency is counted from the slot start of each dump's last sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Figure
+     - survey
+     - lite
+   * - Result
+     - fail, 13,245 checks passed and 4,117 failed
+     - pass, 5,855 checks
+   * - Cycles (whole run, window)
+     - 13.15 M, 9,822,211
+     - 13.17 M, 9,822,210
+   * - Wall and processor time
+     - 412 s, 387 s
+     - 235 s, 222 s
+   * - Updates timed by the testbench
+     - 1,404, every dump answered
+     - 480, every dump answered
+   * - Update latency from the dump, mean and worst
+     - 404 and 740 cycles
+     - 188 and 288 cycles
+   * - Worst latency from acceptance (equal to ``LOOP_LATENCY``)
+     - 64 cycles
+     - 64 cycles
+   * - Search array over the window
+     - 97.5 % busy (9,579,411 of 9,822,209 active cycles), 14 jobs pushed, 10 results
+     - 97.5 % busy (9,579,420 of 9,822,208 active cycles), 14 jobs pushed, 10 results
+   * - Raw blocks checked
+     - 25,574 during the window, none missing or different
+     - 2,556 during the window, none missing or different
+   * - Tracking ring
+     - 71 of 1,404 records dropped (``RING_STATUS`` 0x00080047)
+     - no drop
+
+In survey the tracking ring drops records from the first millisecond on, on average 2.4 in each
+burst of 48 dumps. The drop follows the DMA specification, because the tracking ring's FIFO holds 8
+entries and the loop engine sends a record every 16 cycles for 768 cycles, while the master shares
+the half-ready W channel with the 48 records of a measurement epoch that falls in the same burst,
+with the write-backs and with raw blocks. Every later check of the dropped channels then fails as a
+consequence, because the testbench's model misses their updates. Two runs of a modified copy of the
+test, which are not part of the repository, were made to find the cause. Without the raw capture the
+drops remained. With the code phases spread over the code period instead of lined up, no drop or
+failure occurred. The update latency, the search array, the raw capture and the front-end counters
+met their limits in both builds.
 
 ``top_side_peak`` runs the DLL at 3 Hz and the SLL at 25 Hz to reach the step within 300 ms, much
 wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` has run once, in lite on ``amber``, and was ended at 460 ms of sample time after an

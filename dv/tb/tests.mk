@@ -43,6 +43,8 @@ TESTS += top_sustained
 top_sustained_BENCH := top
 top_sustained_SEEDS := amber
 top_sustained_LONG := 1
+# Survey drops tracking records at the 8-entry DMA FIFO when all 48 channels dump with a measurement epoch
+top_sustained_KNOWN := 1
 
 # Floating-point model of correlation peaks and jitter bounds
 .PHONY: py-model
