@@ -1070,9 +1070,10 @@ entries and the loop engine sends a record every 16 cycles for 768 cycles, while
 the half-ready W channel with the 48 records of a measurement epoch that falls in the same burst,
 with the write-backs and with raw blocks. Every later check of the dropped channels then fails as a
 consequence, because the testbench's model misses their updates. Two runs of a modified copy of the
-test, which are not part of the repository, were made to find the cause. Without the raw capture the
-drops remained. With the code phases spread over the code period instead of lined up, no drop or
-failure occurred. The update latency, the search array, the raw capture and the front-end counters
+test, which are not part of the repository, were made in survey to find the cause. Without the raw
+capture the drops remained (the run was stopped after 5 ms with 5 records missing). With the code
+phases spread over the code period instead of lined up, the whole run passed with no drop (17,456
+checks, worst update 124 cycles from its dump). The update latency, the search array, the raw capture and the front-end counters
 met their limits in both builds.
 
 ``top_side_peak`` runs the DLL at 3 Hz and the SLL at 25 Hz to reach the step within 300 ms, much

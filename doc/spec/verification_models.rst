@@ -197,6 +197,6 @@ the team simulator            about 28,000            29.7 s of CPU time, compil
 Verilator (``-O1``)           at least 17,500         47.5 s elapsed, compile excluded
 ============================  ======================  ==========================================
 
-At these rates a CI run of ``top_track`` takes under a minute of simulation in either simulator. The 30 ms
-sustained run with all 48 channels (9.8 million cycles) took about 10 minutes in the team simulator, so it stays in
-``make test-long``.
+At these rates a CI run of ``top_track`` takes under a minute of simulation in either simulator. The sustained run
+with all 48 channels (13.2 million cycles, the 10 ms snapshot and the 30 ms window) took 7 minutes in the team
+simulator, so it stays in ``make test-long``.
