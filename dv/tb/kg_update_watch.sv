@@ -41,8 +41,8 @@ module kg_update_watch
     end else begin
       // Note the cycle of every slot start
       if (slot_start) begin
-        slot_cycle[int'(longint'(sample_n) % SLOT_HISTORY)] = kg_update_watch_pkg::cycle;
-        slot_sample[int'(longint'(sample_n) % SLOT_HISTORY)] = longint'(sample_n);
+        slot_cycle[int'(longint'(sample_n)%SLOT_HISTORY)]  = kg_update_watch_pkg::cycle;
+        slot_sample[int'(longint'(sample_n)%SLOT_HISTORY)] = longint'(sample_n);
       end
 
       // Take each dump at the slot of its last sample

@@ -107,7 +107,9 @@ if (1) begin : top_sustained
       automatic longint first = longint'({block.sample_hi, block.sample_lo});
       automatic int count = RAW_SAMPLES;
       env.raw_entries.delete(0);
-      if (stopped && block.valid_bytes < 48) count = block.valid_bytes == 0 ? 0 : (int'(block.valid_bytes) - 1) * 8 / RAW_BITS + 1;
+      if (stopped && block.valid_bytes < 48) begin
+        count = block.valid_bytes == 0 ? 0 : (int'(block.valid_bytes) - 1) * 8 / RAW_BITS + 1;
+      end
       if (int'(block.antenna) != RAW_ANTENNA || block.source != 0 || (!stopped && block.valid_bytes != 48) ||
           (raw_next >= 0 && first != raw_next)) begin
         env.check(1'b0, $sformatf("raw block %0d: antenna %0d source %0d bytes %0d first sample %0d, expected %0d",
@@ -286,9 +288,10 @@ if (1) begin : top_sustained
               "%0d dumps without an update, %0d updates without a dump, %0d dumps without a slot",
               kg_update_watch_pkg::without_update, kg_update_watch_pkg::unmatched_updates,
               kg_update_watch_pkg::unplaced));
-    env.check(kg_update_watch_pkg::pending == 0 || kg_update_watch_pkg::cycle - kg_update_watch_pkg::oldest_pending_cycle
-              <= UPDATE_LIMIT, $sformatf("%0d dumps waiting, the oldest for %0d cycles", kg_update_watch_pkg::pending,
-                                         kg_update_watch_pkg::cycle - kg_update_watch_pkg::oldest_pending_cycle));
+    env.check(kg_update_watch_pkg::pending == 0 ||
+                  kg_update_watch_pkg::cycle - kg_update_watch_pkg::oldest_pending_cycle <= UPDATE_LIMIT, $sformatf(
+              "%0d dumps waiting, the oldest for %0d cycles", kg_update_watch_pkg::pending,
+              kg_update_watch_pkg::cycle - kg_update_watch_pkg::oldest_pending_cycle));
     env.read("LOOP_LATENCY", value);
     env.check(int'(value[15:0]) == kg_update_watch_pkg::worst_from_accept && value <= 384, $sformatf(
               "worst loop latency register %0d cycles, %0d from acceptance as seen", value,
