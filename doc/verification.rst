@@ -968,7 +968,7 @@ table says otherwise. The wall times were taken on the shared machine under load
    * - ``top_sustained``
      - survey, lite
      - fails in survey (known issue, see below), passes in lite. See the table below for the figures
-     - 7 min, 4 min
+     - 6 min, 3 min
    * - ``acq_busy_target``
      - survey, lite, reduced
      - pass, 96.6 % array busy (99.5 % in the reduced build)
@@ -1026,7 +1026,8 @@ table says otherwise. The wall times were taken on the shared machine under load
      - 43 min, 19 min
 
 The ``top_sustained`` runs of the table above were made under the simulator with the load of
-"Sustained correlation", each beside one Verilator build. The window is 30 ms of sample time after
+"Sustained correlation", beside the Verilator runs of the same test. An earlier pair of runs, made
+before two long lines of the test were wrapped, gave the same figures. The window is 30 ms of sample time after
 the 10 ms snapshot, and the latency is counted from the slot start of each dump's last sample.
 
 .. list-table::
@@ -1043,8 +1044,8 @@ the 10 ms snapshot, and the latency is counted from the slot start of each dump'
      - 13.15 M, 9,822,211
      - 13.17 M, 9,822,210
    * - Wall and processor time
-     - 412 s, 387 s
-     - 235 s, 222 s
+     - 373 s, 390 s
+     - 199 s, 210 s
    * - Updates timed by the testbench
      - 1,404, every dump answered
      - 480, every dump answered
@@ -1107,11 +1108,6 @@ cycles per second of wall time and of processor time.
      - Cycles
      - Wall time
      - Rate, wall and processor
-   * - ``top_sustained``
-     - pass, 5,354 checks as in the simulator
-     - 9.9 M
-     - 46 min
-     - 3,570 and 11,700
    * - ``top_search_lock``
      - stopped unfinished 20 ms after the handoff, with no failure. The search passed, the channel
        started within the checked bounds and was still in pull-in
@@ -1131,8 +1127,34 @@ processor time in lite, so the runs of 210 to 490 ms of the other long tests tak
 of processor time each. The two stopped runs count only the cycles of their last progress line.
 ``top_reacq``, ``top_reacq_stop``, ``top_sync_gen``, ``top_side_peak``, ``top_coherent``,
 ``top_sec_sync`` and ``top_sync_retry`` have not been run under Verilator, and ``top_lock`` and
-``top_search_lock`` have not run to their end. The survey testbench was not built under Verilator,
-so no long test has run under Verilator in survey and its rate there was not measured.
+``top_search_lock`` have not run to their end. Apart from ``top_sustained`` below, no long test has
+run under Verilator in survey.
+
+``top_sustained`` ran under Verilator on ``amber`` with the load of "Sustained correlation", in lite
+beside the build of the survey testbench and in survey beside runs of the simulator, on the machine
+loaded near 20. The lite testbench took 1,232 s of wall time and 1,124 s of processor time to build,
+and the survey testbench 1,330 s and 1,278 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 12 12 16
+
+   * - Build
+     - Result
+     - Cycles
+     - Wall time
+     - Rate, wall and processor
+   * - lite
+     - pass, 5,855 checks, with every figure of the simulator's run
+     - 13.2 M
+     - 27 min
+     - 8,150 and 8,400
+   * - survey
+     - not finished when this table was written, after 26 minutes of wall time. The test writes its
+       progress lines only at its end under Verilator, so its progress is not known
+     - 
+     - 
+     - 
 
 Coverage
 --------

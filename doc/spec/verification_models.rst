@@ -198,5 +198,5 @@ Verilator (``-O1``)           at least 17,500         47.5 s elapsed, compile ex
 ============================  ======================  ==========================================
 
 At these rates a CI run of ``top_track`` takes under a minute of simulation in either simulator. The sustained run
-with all 48 channels (13.2 million cycles, the 10 ms snapshot and the 30 ms window) took 7 minutes in the team
+with all 48 channels (13.2 million cycles, the 10 ms snapshot and the 30 ms window) took 6 minutes in the team
 simulator, so it stays in ``make test-long``.
