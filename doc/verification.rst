@@ -1074,7 +1074,10 @@ consequence, because the testbench's model misses their updates. Two runs of a m
 test, which are not part of the repository, were made in survey to find the cause. Without the raw
 capture the drops remained (the run was stopped after 5 ms with 5 records missing). With the code
 phases spread over the code period instead of lined up, the whole run passed with no drop (17,456
-checks, worst update 124 cycles from its dump). The update latency, the search array, the raw capture and the front-end counters
+checks, worst update 124 cycles from its dump). In the ``amber`` run the measurement epochs fall 5
+samples after the dump sample of the channels, inside the burst, and because the dump period is
+ten epoch periods they do so in every millisecond. A survey run of the unchanged test on ``birch``,
+whose epochs fall elsewhere, passed (17,408 checks, worst update 794 cycles, 97.5 % busy, 314 s). The update latency, the search array, the raw capture and the front-end counters
 met their limits in both builds.
 
 ``top_side_peak`` runs the DLL at 3 Hz and the SLL at 25 Hz to reach the step within 300 ms, much
