@@ -1138,6 +1138,14 @@ beside the build of the survey testbench and in survey beside runs of the simula
 loaded near 20. The lite testbench took 1,232 s of wall time and 1,124 s of processor time to build,
 and the survey testbench 1,330 s and 1,278 s.
 
+The survey run stopped at the known issue, so the test now raises Verilator's error limit
+(``top_sustained_FLAGS_verilator`` in ``dv/tb/tests.mk``). A second survey run with that limit, on
+the survey testbench built before two long lines of the test were wrapped, had not finished after 36
+minutes of wall time. Verilator writes the test's progress lines only at the end of a run, so how far
+it had got is not known. Its rate in survey with every channel running was therefore not measured.
+The first 3.3 M cycles of a run are the snapshot capture with no channel running, so the first run's
+figures give no rate either.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 48 12 12 16
@@ -1153,10 +1161,11 @@ and the survey testbench 1,330 s and 1,278 s.
      - 27 min
      - 8,150 and 8,400
    * - survey
-     - not finished when this table was written, after 26 minutes of wall time. The test writes its
-       progress lines only at its end under Verilator, so its progress is not known
-     - 
-     - 
+     - fail (known issue). The run stopped at its first failed check, because Verilator stops at the
+       first ``$error`` unless told otherwise. That check is the simulator's first failure, the
+       measurement of channel 40 at sample 427,052, with the same values
+     - 3.64 M
+     - 12 min
      - 
 
 Coverage
