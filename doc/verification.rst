@@ -1140,8 +1140,8 @@ and the survey testbench 1,330 s and 1,278 s.
 
 The survey run stopped at the known issue, so the test now raises Verilator's error limit
 (``top_sustained_FLAGS_verilator`` in ``dv/tb/tests.mk``). A second survey run with that limit, on
-the survey testbench built before two long lines of the test were wrapped, had not finished after 36
-minutes of wall time. Verilator writes the test's progress lines only at the end of a run, so how far
+the survey testbench built before two long lines of the test were wrapped, was stopped unfinished after
+41 minutes of wall time. Verilator writes the test's progress lines only at the end of a run, so how far
 it had got is not known. Its rate in survey with every channel running was therefore not measured.
 The first 3.3 M cycles of a run are the snapshot capture with no channel running, so the first run's
 figures give no rate either.
