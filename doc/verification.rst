@@ -292,8 +292,12 @@ Tests
      - Each clock domain's reset alone in mid-traffic, with an access in the first cycle after each
    * - ``top_random_init``
      - The tops started from a random state
-   * - ``top_lock`` (long), ``top_sustained`` (long)
-     - Lock on generated satellites (known issue), and the 30 ms sustained-correlation target
+   * - ``top_lock`` (long)
+     - Lock on generated satellites (known issue)
+   * - ``top_sustained`` (long)
+     - The 30 ms sustained-correlation target. Every channel tracks with search jobs of several
+       satellites queued throughout, a continuous raw capture, measurement epochs every 0.1 ms and
+       write backpressure, and every dump's taps are checked against the reference model
    * - ``top_search_lock`` (long)
      - A host search job of one code block and three coarse bins on a 45 dB-Hz satellite, its peak
        against the generator, the handoff to the lowest free channel bit for bit against the handoff
@@ -437,7 +441,8 @@ Targets
      - How it is measured
    * - Sustained correlation for 30 ms with all channels, DMA active and 50 % AXI backpressure
      - ``make test-long`` (``top_sustained``)
-     - Lane late counts, FIFO overflow counts and the loop engine's worst latency read back at the end
+     - Each update timed by the testbench from its dump, every dump's taps, and the counters read back
+       at the end, as given in "Sustained correlation" below
    * - Search array busy at least 90 %
      - ``make test-long`` (``acq_busy_target``)
      - ``accum_cycles`` over ``active_cycles`` over two eleven-bin, four-block jobs
@@ -1126,6 +1131,70 @@ both to report the kind. Start the harness in reset from a register with an init
 the front end does not honour an initial assumption, and give each assertion a label so that a
 failure names it.
 
+Sustained correlation
+~~~~~~~~~~~~~~~~~~~~~
+
+``top_sustained`` first lets the acquisition engine fill a 10 ms snapshot with no channel running. It
+then queues search jobs, starts every channel, arms the measurements and the raw capture, clears the
+acquisition counters and runs for 30 ms of sample time (9.82 M core cycles in either build). Every
+millisecond it checks the records that have arrived, takes the search results, tops up the job queue
+and reads ``ACQ_STATUS``. The load during the window is the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Source
+     - Setting
+   * - Channels
+     - Every channel (48 in survey, 16 in lite), on eight generated satellites of 40 to 50 dB-Hz, on
+       both antennas in survey. The satellites' code phases lie within 0.1 chip of each other, so
+       every channel dumps within two samples of the others and each dump of a channel meets all the
+       others at the loop engine
+   * - Search
+     - Jobs of 11 coarse bins and two code blocks, one generated satellite after another on the
+       frozen snapshot. Two jobs are kept waiting in the queue, so the array never runs dry
+   * - Raw capture
+     - Continuous, raw FIFO samples of antenna 0 (one block every 48 samples in survey and every
+       192 in lite)
+   * - Measurements
+     - An epoch every 0.1 ms
+   * - Tracking records
+     - One per dump, every millisecond during pull-in
+   * - AXI writes
+     - ``WREADY`` high with probability 0.5, ``AWREADY`` with 0.7, and each write response delayed by
+       0 to 24 cycles
+
+The test checks the following. The update monitor of "Reference model" in
+``doc/spec/verification_models.rst`` gives the latency figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Pass condition
+   * - Update latency
+     - Every update accepted by its lane no more than 2,000 cycles after the slot start of its dump's
+       last sample, no dump left without an update, and no dump waiting longer at the end
+   * - ``LOOP_LATENCY``
+     - Equal to the worst latency from acceptance that the monitor saw, and at most 384 cycles
+   * - Taps
+     - The prompt taps of every tracking record equal to the reference model. The first record of a
+       channel whose start sample is not yet known is held and checked once the measurements give it
+   * - Records
+     - Every tracking record at its predicted dump with its labels, every measurement record equal to
+       the model, and every channel's next dump not overdue at the end
+   * - Raw capture
+     - Blocks without a gap, every sample equal to the one sent, and at least one block per 48 (192)
+       samples of the window
+   * - Search array
+     - ``JOB_ACTIVE`` set at every millisecond read, ``ACQ_ACTIVE_CYCLES`` at least 99 % of the
+       window's cycles, and ``ACQ_ACCUM_CYCLES`` at least 90 % of ``ACQ_ACTIVE_CYCLES``
+   * - Counters
+     - ``LANE_COUNTS``, ``RING_STATUS``, ``FE_OVERFLOW`` and ``MEAS_MISSED`` zero, and ``FE_UNDERRUN``
+       and ``FE_REALIGN`` unchanged over the window
+
 Results
 -------
 
@@ -1147,9 +1216,8 @@ table says otherwise. The wall times were taken on the shared machine under load
      - Wall time
    * - ``top_sustained``
      - survey, lite
-     - pass (16,034 and 5,354 checks), 9,820,799 cycles in survey, on the tree with the last timing
-       changes
-     - 5 min, 3 min
+     - fails in survey (known issue, see below), passes in lite. See the table below for the figures
+     - 6 min, 3 min
    * - ``acq_busy_target``
      - survey, lite, reduced
      - pass, 96.6 % array busy (99.5 % in the reduced build)
@@ -1226,6 +1294,61 @@ With the check of each restart's start against the generator added, ``top_reacq`
 ``top_reacq_stop`` also passed in lite on the latter (368 checks, 70 M cycles, 18 min). Neither test
 has been run in survey on these changes.
 
+The ``top_sustained`` runs of the table above were made under the simulator with the load of
+"Sustained correlation", beside the Verilator runs of the same test. An earlier pair of runs, made
+before two long lines of the test were wrapped, gave the same figures. The window is 30 ms of sample time after
+the 10 ms snapshot, and the latency is counted from the slot start of each dump's last sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Figure
+     - survey
+     - lite
+   * - Result
+     - fail, 13,245 checks passed and 4,117 failed
+     - pass, 5,855 checks
+   * - Cycles (whole run, window)
+     - 13.15 M, 9,822,211
+     - 13.17 M, 9,822,210
+   * - Wall and processor time
+     - 373 s, 390 s
+     - 199 s, 210 s
+   * - Updates timed by the testbench
+     - 1,404, every dump answered
+     - 480, every dump answered
+   * - Update latency from the dump, mean and worst
+     - 404 and 740 cycles
+     - 188 and 288 cycles
+   * - Worst latency from acceptance (equal to ``LOOP_LATENCY``)
+     - 64 cycles
+     - 64 cycles
+   * - Search array over the window
+     - 97.5 % busy (9,579,411 of 9,822,209 active cycles), 14 jobs pushed, 10 results
+     - 97.5 % busy (9,579,420 of 9,822,208 active cycles), 14 jobs pushed, 10 results
+   * - Raw blocks checked
+     - 25,574 during the window, none missing or different
+     - 2,556 during the window, none missing or different
+   * - Tracking ring
+     - 71 of 1,404 records dropped (``RING_STATUS`` 0x00080047)
+     - no drop
+
+In survey the tracking ring drops records from the first millisecond on, on average 2.4 in each
+burst of 48 dumps. The drop follows the DMA specification, because the tracking ring's FIFO holds 8
+entries and the loop engine sends a record every 16 cycles for 768 cycles, while the master shares
+the half-ready W channel with the 48 records of a measurement epoch that falls in the same burst,
+with the write-backs and with raw blocks. Every later check of the dropped channels then fails as a
+consequence, because the testbench's model misses their updates. Two runs of a modified copy of the
+test, which are not part of the repository, were made in survey to find the cause. Without the raw
+capture the drops remained (the run was stopped after 5 ms with 5 records missing). With the code
+phases spread over the code period instead of lined up, the whole run passed with no drop (17,456
+checks, worst update 124 cycles from its dump). In the ``amber`` run the measurement epochs fall 5
+samples after the dump sample of the channels, inside the burst, and because the dump period is
+ten epoch periods they do so in every millisecond. A survey run of the unchanged test on ``birch``,
+whose epochs fall elsewhere, passed (17,408 checks, worst update 794 cycles, 97.5 % busy, 314 s). The update latency, the search array, the raw capture and the front-end counters
+met their limits in both builds.
+
 ``top_side_peak`` runs the DLL at 3 Hz and the SLL at 25 Hz to reach the step within 300 ms, much
 wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` has run once, in lite on ``amber``, and was ended at 460 ms of sample time after an
 internal fault made the simulator start the run again (3,081 s wall). Up to then no check had failed. The
@@ -1257,11 +1380,6 @@ cycles per second of wall time and of processor time.
      - Cycles
      - Wall time
      - Rate, wall and processor
-   * - ``top_sustained``
-     - pass, 5,354 checks as in the simulator
-     - 9.9 M
-     - 46 min
-     - 3,570 and 11,700
    * - ``top_search_lock``
      - stopped unfinished 20 ms after the handoff, with no failure. The search passed, the channel
        started within the checked bounds and was still in pull-in
@@ -1281,8 +1399,43 @@ processor time in lite, so the runs of 210 to 490 ms of the other long tests tak
 of processor time each. The two stopped runs count only the cycles of their last progress line.
 ``top_reacq``, ``top_reacq_stop``, ``top_sync_gen``, ``top_side_peak``, ``top_coherent``,
 ``top_sec_sync``, ``top_sync_retry`` and ``top_reacq_outage`` have not been run under Verilator, and ``top_lock`` and
-``top_search_lock`` have not run to their end. The survey testbench was not built under Verilator,
-so no long test has run under Verilator in survey and its rate there was not measured.
+``top_search_lock`` have not run to their end. Apart from ``top_sustained`` below, no long test has
+run under Verilator in survey.
+
+``top_sustained`` ran under Verilator on ``amber`` with the load of "Sustained correlation", in lite
+beside the build of the survey testbench and in survey beside runs of the simulator, on the machine
+loaded near 20. The lite testbench took 1,232 s of wall time and 1,124 s of processor time to build,
+and the survey testbench 1,330 s and 1,278 s.
+
+The survey run stopped at the known issue, so the test now raises Verilator's error limit
+(``top_sustained_FLAGS_verilator`` in ``dv/tb/tests.mk``). A second survey run with that limit, on
+the survey testbench built before two long lines of the test were wrapped, was stopped unfinished after
+41 minutes of wall time. Verilator writes the test's progress lines only at the end of a run, so how far
+it had got is not known. Its rate in survey with every channel running was therefore not measured.
+The first 3.3 M cycles of a run are the snapshot capture with no channel running, so the first run's
+figures give no rate either.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 12 12 16
+
+   * - Build
+     - Result
+     - Cycles
+     - Wall time
+     - Rate, wall and processor
+   * - lite
+     - pass, 5,855 checks, with every figure of the simulator's run
+     - 13.2 M
+     - 27 min
+     - 8,150 and 8,400
+   * - survey
+     - fail (known issue). The run stopped at its first failed check, because Verilator stops at the
+       first ``$error`` unless told otherwise. That check is the simulator's first failure, the
+       measurement of channel 40 at sample 427,052, with the same values
+     - 3.64 M
+     - 12 min
+     - 
 
 Coverage
 --------
