@@ -1216,8 +1216,8 @@ table says otherwise. The wall times were taken on the shared machine under load
      - Wall time
    * - ``top_sustained``
      - survey, lite
-     - fails in survey (known issue, see below), passes in lite. See the table below for the figures
-     - 6 min, 3 min
+     - pass (17,436 and 5,843 checks). See the table below for the figures
+     - 7 min, 5 min
    * - ``acq_busy_target``
      - survey, lite, reduced
      - pass, 96.6 % array busy (99.5 % in the reduced build)
@@ -1294,10 +1294,10 @@ With the check of each restart's start against the generator added, ``top_reacq`
 ``top_reacq_stop`` also passed in lite on the latter (368 checks, 70 M cycles, 18 min). Neither test
 has been run in survey on these changes.
 
-The ``top_sustained`` runs of the table above were made under the simulator with the load of
-"Sustained correlation", beside the Verilator runs of the same test. An earlier pair of runs, made
-before two long lines of the test were wrapped, gave the same figures. The window is 30 ms of sample time after
-the 10 ms snapshot, and the latency is counted from the slot start of each dump's last sample.
+The ``top_sustained`` runs of the table above were made under the simulator on ``amber`` with the
+load of "Sustained correlation", on commit 0e2e1a4, after the tracking ring's FIFO was made deep
+enough for a record of every channel. The window is 30 ms of sample time after the 10 ms snapshot,
+and the latency is counted from the slot start of each dump's last sample.
 
 .. list-table::
    :header-rows: 1
@@ -1307,17 +1307,17 @@ the 10 ms snapshot, and the latency is counted from the slot start of each dump'
      - survey
      - lite
    * - Result
-     - fail, 13,245 checks passed and 4,117 failed
-     - pass, 5,855 checks
-   * - Cycles (whole run, window)
-     - 13.15 M, 9,822,211
-     - 13.17 M, 9,822,210
+     - pass, 17,436 checks
+     - pass, 5,843 checks
+   * - Cycles (window)
+     - 9,822,210
+     - 9,822,208
    * - Wall and processor time
-     - 373 s, 390 s
-     - 199 s, 210 s
+     - 428 s, 414 s
+     - 277 s, 246 s
    * - Updates timed by the testbench
-     - 1,404, every dump answered
-     - 480, every dump answered
+     - 1,404 of 1,404 dumps
+     - 474 of 474 dumps
    * - Update latency from the dump, mean and worst
      - 404 and 740 cycles
      - 188 and 288 cycles
@@ -1325,29 +1325,21 @@ the 10 ms snapshot, and the latency is counted from the slot start of each dump'
      - 64 cycles
      - 64 cycles
    * - Search array over the window
-     - 97.5 % busy (9,579,411 of 9,822,209 active cycles), 14 jobs pushed, 10 results
+     - 97.5 % busy (9,579,410 of 9,822,208 active cycles), 14 jobs pushed, 10 results
      - 97.5 % busy (9,579,420 of 9,822,208 active cycles), 14 jobs pushed, 10 results
    * - Raw blocks checked
      - 25,574 during the window, none missing or different
      - 2,556 during the window, none missing or different
-   * - Tracking ring
-     - 71 of 1,404 records dropped (``RING_STATUS`` 0x00080047)
-     - no drop
+   * - Tracking and measurement rings
+     - no drop, ring status clear
+     - no drop, ring status clear
 
-In survey the tracking ring drops records from the first millisecond on, on average 2.4 in each
-burst of 48 dumps. The drop follows the DMA specification, because the tracking ring's FIFO holds 8
-entries and the loop engine sends a record every 16 cycles for 768 cycles, while the master shares
-the half-ready W channel with the 48 records of a measurement epoch that falls in the same burst,
-with the write-backs and with raw blocks. Every later check of the dropped channels then fails as a
-consequence, because the testbench's model misses their updates. Two runs of a modified copy of the
-test, which are not part of the repository, were made in survey to find the cause. Without the raw
-capture the drops remained (the run was stopped after 5 ms with 5 records missing). With the code
-phases spread over the code period instead of lined up, the whole run passed with no drop (17,456
-checks, worst update 124 cycles from its dump). In the ``amber`` run the measurement epochs fall 5
-samples after the dump sample of the channels, inside the burst, and because the dump period is
-ten epoch periods they do so in every millisecond. A survey run of the unchanged test on ``birch``,
-whose epochs fall elsewhere, passed (17,408 checks, worst update 794 cycles, 97.5 % busy, 314 s). The update latency, the search array, the raw capture and the front-end counters
-met their limits in both builds.
+Before that change the survey run failed. The tracking ring's FIFO then held 8 entries, and in
+every millisecond a measurement epoch fell 5 samples after the lined-up dumps of all 48 channels,
+so the FIFO dropped 71 of 1,404 tracking records (about 2.4 in each burst), and every later check of
+the dropped channels failed. The DMA unit test ``dma_burst`` now gives the same burst with the FIFO
+depth put back to 8 as a failure. The update latency, the search array, the raw capture and the
+front-end counters met their limits in both builds in that run too.
 
 ``top_side_peak`` runs the DLL at 3 Hz and the SLL at 25 Hz to reach the step within 300 ms, much
 wider than the loop settings of ``loop_sidepeak``. ``top_sync_retry`` has run once, in lite on ``amber``, and was ended at 460 ms of sample time after an

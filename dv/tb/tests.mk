@@ -43,8 +43,6 @@ TESTS += top_sustained
 top_sustained_BENCH := top
 top_sustained_SEEDS := amber
 top_sustained_LONG := 1
-# Survey drops tracking records at the 8-entry DMA FIFO when all 48 channels dump with a measurement epoch
-top_sustained_KNOWN := 1
 # Verilator stops at the first failed check by default, which would hide the run's closing figures
 top_sustained_FLAGS_verilator := +verilator+error+limit+1000000
 
