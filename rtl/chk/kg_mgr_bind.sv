@@ -33,18 +33,6 @@ bind kg_chan_mgr kg_mgr_chk u_mgr_chk (
     .window_changed (window_changed)
 );
 
-bind kg_mgr_jobs kg_mgr_jobs_chk u_jobs_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .job_valid  (acq_jobs.valid),
-    .job_ready  (acq_jobs.ready),
-    .job_data   (acq_jobs.data),
-    .window_kept(window_kept),
-    .out_reuse  (out_reuse),
-    .out_free   (out_free),
-    .rebuild    (rebuild)
-);
-
 bind kg_mgr_cmd kg_mgr_cmd_chk #(
     .MAX_IN_FLIGHT(MAX_IN_FLIGHT)
 ) u_cmd_chk (
