@@ -814,12 +814,22 @@ other than the followed one the other value.
    * - ``kg_mgr_jobs_depth3``
      - ``kg_mgr_jobs``, queue of 3
      - A followed host job leaves once, in its place among host jobs (``a_host_place``,
-       ``a_host_present``). A taken reacquisition job is offered next and leaves once
-       (``a_reacq_next``, ``a_reacq_once``). No host job is loaded while a reacquisition is valid or
-       waits, nor without a ready engine (``a_host_after_reacq``), and a reacquisition starts only on
-       a ready engine with nothing offered (``a_reacq_slot``)
+       ``a_host_present``, ``a_host_behind``). A taken reacquisition job is offered next and leaves
+       once (``a_reacq_next``, ``a_reacq_once``), as taken or, for a reuse job, as a full
+       new-snapshot search with every other field kept (``a_reacq_job``). A reuse job is offered as
+       taken while its window stands (``a_reuse_kept``) and starts an offer only on that window
+       (``a_reuse_window``). An offer is held until taken (``a_offer_held``), only a loaded job is
+       offered, and no job is loaded over one not yet taken (``a_offer_loaded``, ``a_load_free``).
+       No host job is loaded while a reacquisition is valid or waits, nor without a ready engine
+       (``a_host_after_reacq``), and a reacquisition starts only on a ready engine with no job held
+       (``a_reacq_slot``)
      - unbounded (PDR)
      - pass, 146 s
+   * - ``kg_mgr_jobs_data3``
+     - as above
+     - As above, and the followed host job leaves unchanged (``a_host_data``)
+     - depth 15 (BMC)
+     - pass, 261 s
    * - ``kg_chan_mgr_owner``
      - ``kg_chan_mgr``, lite (16 channels)
      - A channel waits for a reacquisition search, is searched or waits for release, never two at
@@ -937,16 +947,26 @@ are of picks, not cycles, because a pick waits for the refill stage. A planted f
 the normal pointer in place failed the proof at step 25. Its trace was not written, because the
 replay of the trace had not finished after 5 minutes.
 
-The job queue proof was made on the present ``kg_mgr_jobs``. The reacquisition jobs that reuse the
-frozen window were not on the main branch when it was made, and the proof must be run again once
-they are. Host jobs, reacquisition jobs and the engine's ready are free. Planted faults in a copy
-failed it: a host job loaded while a reacquisition waits (step 3), and a reacquisition job
-accepted but never offered (step 4). Their traces were not written, because the trace conversion
-of the prover stopped with an error, so the failing assertions are not named here. In simulation
-``kg_mgr_jobs_chk``, bound to the job queue, keeps a copy of every host job taken into the queue
-and checks that each leaves once, in order and unchanged (``a_host_order``, ``a_host_count``), that a
-taken reacquisition job is offered next (``a_reacq_next``), and ``a_host_after_reacq`` and
-``a_reacq_slot`` as in the proof. The synchronizer's bounds are ``a_pop_idle``, ``a_feed_gap`` and
+The job queue proofs cover the reuse jobs that carry their window. Host jobs, reacquisition jobs,
+the engine's ready and the bank report are free, so the reported window can change in any cycle,
+also while a job is offered. The proofs therefore check ``a_reuse_window`` only in the first cycle
+of an offer and rely on ``a_offer_held`` for the rest. The harness follows one host job and one
+reacquisition job, each marked by the low bit of its generation, and keeps a copy of each. The
+content of the followed host job is checked in a bounded proof of its own, because PDR had not
+proved the data check after 5 minutes, nor after 7 minutes with two added invariants that placed the
+job in its slot of the queue or in the output register. BMC by ABC took 244 and 261 s to depth 15 in
+two runs, 86 s of the first in its last step, and every step took longer than the one before. The
+depth is not shown to reach every state. Planted faults in a copy of the earlier queue failed the
+unbounded proof: a host job loaded while a reacquisition waits (step 3), and a reacquisition job
+accepted but never offered (step 4). In BMC runs of the present harness on copies of the present
+queue, a reuse job offered without its window check failed ``a_reuse_window`` at step 2, and a
+rebuild that also cleared the channel failed ``a_reacq_job`` at step 3. In simulation
+``kg_mgr_jobs_chk``, bound to the job queue, keeps a copy of every host job taken into the queue and
+of the last reacquisition job taken, and checks the same properties. ``a_host_order`` and
+``a_host_count`` stand for ``a_host_place``, ``a_host_present``, ``a_host_behind`` and
+``a_host_data``. ``a_reuse_window`` holds in every cycle of an offer there, because the engine
+freezes a window only after a take, and ``a_reuse_new`` checks the harness's assumption that a reuse
+job asks for no new snapshot. The synchronizer's bounds are ``a_pop_idle``, ``a_feed_gap`` and
 ``a_drain_bound`` in ``kg_sync_chk``, and the pick bounds are ``a_pick_wait`` for every requester in
 ``kg_codegen_fetch_chk``.
 
@@ -995,9 +1015,9 @@ guarantees in simulation:
      - ``a_pick_nested``
    * - ``kg_mgr_jobs``
      - A reacquisition job is offered only while the manager reports a reacquisition waiting, and
-       stays offered until taken
-     - not checked by an assertion. The channel manager's ``predict_busy`` holds the waiting flag
-       from the pick until the job is taken
+       stays offered until taken. A reuse job asks for no new snapshot
+     - ``a_reuse_new``. The first two are not checked by an assertion, because the channel
+       manager's ``predict_busy`` holds the waiting flag from the pick until the job is taken
    * - ``kg_codegen_rr_pick``
      - A request is held until it is granted
      - ``a_request_held``
