@@ -135,11 +135,11 @@ def quantize(x, threshold):
     return ((level - 1) // 2).astype(np.int64)
 
 
-def make_samples(satellites, count, rng):
+def make_samples(satellites, count, rng, present_from=0):
     noise_sigma = 1.0
     x = noise_sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
     for satellite in satellites:
-        x = x + satellite.baseband(0, count, noise_sigma)
+        x[present_from:] += satellite.baseband(present_from, count - present_from, noise_sigma)
     code_i = quantize(x.real, noise_sigma)
     code_q = quantize(x.imag, noise_sigma)
     return ((code_i & 3) << 2) | (code_q & 3)
@@ -502,13 +502,72 @@ def run(test, build, seed_name, out):
     return ok
 
 
+# Reacquisition thresholds of the outage test, 8.8 fixed point
+REACQ_T1 = 20 * 256
+REACQ_T2 = 2 * 256
+
+
+def partial_window(build, seed_name, cn0_dbhz=45.0, trials=25):
+    """Peak 1 of a narrow search on a snapshot whose signal starts m ms in, for m = 1 to 10 ms of signal."""
+    hypotheses = HYPOTHESES[build]
+    blocks_total = (CODE_PHASES + hypotheses - 1) // hypotheses
+    rng = np.random.default_rng(seed_of("partial_window", build, seed_name))
+    prn = Prn(rng)
+    offsets = tuple(i / 8 for i in range(8))
+    print(f"partial window: build {build}, {cn0_dbhz} dB-Hz, {len(offsets) * trials} searches per length, "
+          f"thresholds {REACQ_T1 / 256:g} and {REACQ_T2 / 256:g}", flush=True)
+    print("signal ms  passed  Doppler all  Doppler passed  code all  code passed  peak/mean min  peak/runner-up min",
+          flush=True)
+    for present_ms in range(1, PARTIALS + 1):
+        present_from = (PARTIALS - present_ms) * SAMPLES_PER_MS
+        passed = 0
+        worst = {"doppler": 0.0, "doppler_passed": 0.0, "code": 0.0, "code_passed": 0.0}
+        low_ratio, low_spread = math.inf, math.inf
+        for offset in offsets:
+            for _ in range(trials):
+                # Place the signal a few bins off a narrow job's centre, anywhere in the code
+                centre = int(rng.integers(-40, 41))
+                doppler = (centre + int(rng.integers(-3, 4)) + offset) * FINE_BIN_HZ
+                phase = float(rng.uniform(0, CODE_PHASES))
+                block = int(phase) // hypotheses
+                satellite = Satellite(prn, rng, cn0_dbhz, doppler, phase, 0)
+                nibbles = make_samples([satellite], SNAPSHOT, rng, present_from)
+                job = new_job(prn, centre, 1, (block - 1) % blocks_total, (block + 1) % blocks_total)
+                job["windows"] = [0]
+                result = search(job, nibbles, prn, hypotheses)
+
+                # Errors of peak 1 against the truth at the window start
+                truth_q, truth_d = satellite.truth(0)
+                doppler_error = abs(result["doppler"] - truth_d)
+                code_error = circular_distance(result["code_phase"] + 0.5, truth_q) / 4.0
+                ok = ratio_pass(result, REACQ_T1, REACQ_T2)
+                worst["doppler"] = max(worst["doppler"], doppler_error)
+                worst["code"] = max(worst["code"], code_error)
+                if ok:
+                    passed += 1
+                    worst["doppler_passed"] = max(worst["doppler_passed"], doppler_error)
+                    worst["code_passed"] = max(worst["code_passed"], code_error)
+                    low_ratio = min(low_ratio, result["peak"] / result["mean"])
+                    low_spread = min(low_spread, result["peak"] / max(result["runner"], 1e-30))
+        print(f"{present_ms:9d}  {passed:3d}/{len(offsets) * trials:<3d}  {worst['doppler']:11.2f}  "
+              f"{worst['doppler_passed']:14.2f}  {worst['code']:8.3f}  {worst['code_passed']:11.3f}  "
+              f"{low_ratio:13.1f}  {low_spread:18.2f}", flush=True)
+
+
 def main(argv):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", choices=sorted(HYPOTHESES), required=True)
-    parser.add_argument("--test", required=True, help="test name, or 'all'")
+    parser.add_argument("--test", help="test name, or 'all'")
     parser.add_argument("--seed", default="amber", help="seed name")
-    parser.add_argument("--out", required=True, help="folder of the test's plan and samples")
+    parser.add_argument("--out", help="folder of the test's plan and samples")
+    parser.add_argument("--partial-window", action="store_true",
+                        help="print peak 1 errors and ratios of searches on a partly covered window")
     args = parser.parse_args(argv)
+    if args.partial_window:
+        partial_window(args.build, args.seed)
+        return 0
+    if args.test is None or args.out is None:
+        parser.error("--test and --out are needed without --partial-window")
     tests = TESTS if args.test == "all" else [args.test]
     ok = True
     for test in tests:

@@ -29,3 +29,11 @@ $(ACQ_MODEL_DIR)/%/plan.txt: dv/py/acq_model.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/py/acq_model.py --build $(call acq_model_build,$*) --seed $(call acq_model_seed,$*) \
 	  --test $(notdir $*) --out $(@D)
+
+# Errors and ratios of peak 1 on windows that the signal covers partly, for example
+# make build/make/acq/partial_window.survey.amber.txt
+$(ACQ_MODEL_DIR)/partial_window.%.txt: dv/py/acq_model.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/py/acq_model.py --build $(word 1,$(subst ., ,$*)) --seed $(word 2,$(subst ., ,$*)) \
+	  --partial-window | tee $@.part
+	@mv $@.part $@
