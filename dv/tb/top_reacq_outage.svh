@@ -9,6 +9,8 @@ if (1) begin : top_reacq_outage
   localparam int SNAPSHOTS = 1;
   localparam int OUTAGE_MS = 60;
   localparam int LOCK_MS = 200;
+  localparam int RELOCK_MS = 300;
+  localparam real FINE_BIN_HZ = 62.5;
   localparam int STEPS_PER_MS = 10;
   localparam int SAMPLES_PER_MS = SAMPLE_RATE_HZ / 1000;
   localparam int PASS_SAMPLES = 40_920 / CYCLES_PER_SAMPLE;
@@ -30,6 +32,8 @@ if (1) begin : top_reacq_outage
   bit restarted[CHANNELS];
   bit released[CHANNELS];
   bit start_checked[CHANNELS];
+  bit relocked[CHANNELS];
+  longint relock_sample[CHANNELS];
   longint outage_first;
   longint outage_end;
   bit signals_on = 1'b1;
@@ -79,6 +83,22 @@ if (1) begin : top_reacq_outage
       loss_sample[c] = longint'({record.sample_hi, record.sample_lo});
       $display("[%0d] channel %0d lost lock on the dump at sample %0d, %.2f ms into the outage", env.cycle, c,
                loss_sample[c], real'(loss_sample[c] - outage_first) / real'(SAMPLES_PER_MS));
+    end
+  endfunction
+
+  // Note the first locked dump of each restarted channel on its new generation
+  function automatic void watch_relock();
+    foreach (env.track_entries[i]) begin
+      automatic track_record_t record = track_record_t'(env.track_entries[i].entry);
+      automatic int c = int'(record.channel);
+      if (c >= CHANNELS || record.flags[FLAG_DISCARDED] || !restarted[c] || relocked[c]) continue;
+      if (int'(record.gen) != env.expected_gen[c] || record.track_state != TRACK_LOCKED ||
+          !record.flags[FLAG_PLL_LOCK])
+        continue;
+      relocked[c] = 1'b1;
+      relock_sample[c] = longint'({record.sample_hi, record.sample_lo});
+      $display("[%0d] channel %0d locked again on generation %0d at sample %0d", env.cycle, c, record.gen,
+               relock_sample[c]);
     end
   endfunction
 
@@ -134,6 +154,7 @@ if (1) begin : top_reacq_outage
           env.check(1'b0, $sformatf("channel %0d released after %0d results", event_seen.channel,
                                     results_seen[event_seen.channel]));
           watch_losses();
+          watch_relock();
           env.drain(1'b0);
           released[event_seen.channel] = 1'b1;
           env.expected_gen[event_seen.channel] = event_seen.gen;
@@ -148,17 +169,31 @@ if (1) begin : top_reacq_outage
     for (int step = 0; step < STEPS_PER_MS; step++) begin
       env.samples(SAMPLES_PER_MS / STEPS_PER_MS);
       watch_losses();
+      watch_relock();
       take_events();
     end
     watch_losses();
+    watch_relock();
     env.drain(1'b0);
     foreach (satellites[c]) begin
       if (restarted[c] && !start_checked[c] && env.models[c].start_known) begin
-        check_handoff_start(c, satellites[c]);
+        automatic real signal_ms = real'(results[c].n0 + SNAPSHOT_SAMPLES - outage_end) / real'(SAMPLES_PER_MS);
+        $display("[%0d] channel %0d restarted from the window at %0d with %.2f ms of signal, bound %.0f fine bins",
+                 env.cycle, c, results[c].n0, signal_ms, doppler_bound_bins(results[c].n0));
+        check_handoff_start(c, satellites[c], FINE_BIN_HZ * doppler_bound_bins(results[c].n0));
         start_checked[c] = 1'b1;
       end
     end
   endtask
+
+  // Doppler bound in fine bins of a restart from the window at n0. A window that straddles the return is held to
+  // two fine bins when it holds less than 9 ms of signal, because the peak of a shorter signal is wider.
+  function automatic real doppler_bound_bins(longint n0);
+    longint present = n0 + SNAPSHOT_SAMPLES - outage_end;
+    if (present <= 0) return 0.0;
+    if (n0 >= outage_end || present >= 9 * longint'(SAMPLES_PER_MS)) return 1.0;
+    return 2.0;
+  endfunction
 
   // Remove or restore every satellite's signal from the next sample the antenna draws
   function automatic longint switch_signals(bit on);
@@ -191,11 +226,12 @@ if (1) begin : top_reacq_outage
     automatic int passes;
 
     restart_ms = int'(restart_bound() / SAMPLES_PER_MS) + 10;
-    env.setup("top_reacq_outage", 2_000_000 + longint'(LOCK_MS + OUTAGE_MS + restart_ms) * SAMPLES_PER_MS *
-              CYCLES_PER_SAMPLE);
+    env.setup("top_reacq_outage", 2_000_000 + longint'(LOCK_MS + OUTAGE_MS + restart_ms + RELOCK_MS) *
+              SAMPLES_PER_MS * CYCLES_PER_SAMPLE);
     foreach (satellites[c]) begin
       satellites[c] = env.add_satellite(45.0);
       loss_sample[c] = -1;
+      relock_sample[c] = -1;
     end
     env.quiet = 1'b1;
     env.power_up();
@@ -304,6 +340,23 @@ if (1) begin : top_reacq_outage
               "last restart %0d samples (%.2f ms) after the return, bound %0d samples (%.2f ms)",
               last_restart - outage_end, real'(last_restart - outage_end) / real'(SAMPLES_PER_MS), restart_bound(),
               real'(restart_bound()) / real'(SAMPLES_PER_MS)));
+
+    // Lock of every restarted channel within RELOCK_MS of its restart
+    for (int ms = 0; ms < RELOCK_MS; ms++) begin
+      done = 0;
+      foreach (satellites[c]) done += !restarted[c] || relocked[c];
+      if (done == CHANNELS) break;
+      run_ms();
+      if (ms % 10 == 9) $display("[%0d] %0d ms after the restarts: %0d of %0d channels locked again", env.cycle,
+                                 ms + 1, done, CHANNELS);
+    end
+    foreach (satellites[c]) begin
+      automatic longint lock_samples = relock_sample[c] - env.models[c].start_sample;
+      if (!restarted[c] || !start_checked[c]) continue;
+      env.check(relocked[c] && lock_samples <= longint'(RELOCK_MS) * SAMPLES_PER_MS, $sformatf(
+                "channel %0d locked %0d (TRACK_LOCKED with PLL lock) %.2f ms after its restart, bound %0d ms", c,
+                relocked[c], real'(lock_samples) / real'(SAMPLES_PER_MS), RELOCK_MS));
+    end
 
     // Every channel lost before a window and not yet restarted is searched on it
     foreach (windows[c]) begin

@@ -268,7 +268,7 @@ function automatic void settle_to_new_generation();
 endfunction
 
 // Check a handed-off channel's start against the generator at its start sample
-function automatic void check_handoff_start(int channel, int satellite);
+function automatic void check_handoff_start(int channel, int satellite, real doppler_bound_hz = 62.5);
   kg_channel_model model = env.models[channel];
   kg_code_state_t code = model.code_state(model.start_sample);
   kg_truth_t truth = truth_at(satellite, model.antenna, model.start_sample, 0.0);
@@ -278,6 +278,7 @@ function automatic void check_handoff_start(int channel, int satellite);
   env.check(code_error <= 0.25 && code_error >= -0.25, $sformatf(
             "channel %0d start at sample %0d: code %.4f chip from the generator", channel, model.start_sample,
             code_error));
-  env.check(doppler_error <= 62.5 && doppler_error >= -62.5, $sformatf(
-            "channel %0d start Doppler %.1f Hz from the generator", channel, doppler_error));
+  env.check(doppler_error <= doppler_bound_hz && doppler_error >= -doppler_bound_hz, $sformatf(
+            "channel %0d start Doppler %.1f Hz from the generator, bound %.1f Hz", channel, doppler_error,
+            doppler_bound_hz));
 endfunction
