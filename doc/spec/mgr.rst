@@ -227,6 +227,52 @@ needed. The start is refused, with an event ``NO_CHANNEL``, when no channel is f
 channel is active, or when s1 - n0 is out of range. A reacquisition start is dropped without an
 event when the channel's generation has changed.
 
+Accuracy of the start
+~~~~~~~~~~~~~~~~~~~~~
+
+When the signal is present for the whole 10 ms window, peak 1 lies within a quarter chip and one
+fine bin (62.5 Hz) of the signal, and so does the channel's start. A window that the signal covers
+only partly, such as one that straddles the return of the signals after an outage, has the
+frequency resolution of the part with signal. The peak is wider and can pass the ratio tests more
+than one fine bin away from the signal. The code phase is not affected.
+
+For a window with m ms of signal (whole milliseconds, rounded down), the start's Doppler error
+bound is
+
+* one fine bin for m = 9 or 10,
+* two fine bins (125 Hz) for m below 9,
+
+and the code bound stays a quarter chip. The table gives the acquisition model's figures that back
+these bounds, for a signal at 45 dB-Hz present in the last m ms of the window, with a narrow search
+of 3 blocks and 1 coarse bin and thresholds T1 = 20 and T2 = 2. Each row has 400 searches (200 per
+build, seed ``amber``) with the signal at eight offsets within the fine bin, up to 3 fine bins from
+the job's centre and anywhere in the code period. The errors and ratios are those of the passing
+searches. You can remake a build's half of the table with
+``make build/make/acq/partial_window.<build>.<seed>.txt``.
+
+====  ==========  ===============  ===========  ==============  ====================  ============
+m     passing     Doppler error    code error   lowest peak /   lowest peak /         Doppler
+(ms)  searches    (fine bins)      (chip)       noise mean      runner-up             bound (bins)
+====  ==========  ===============  ===========  ==============  ====================  ============
+1     0           \-               \-           \-              \-                    2
+2     0           \-               \-           \-              \-                    2
+3     18          1.25             0.134        20.1            2.01                  2
+4     215         1.38             0.134        20.0            2.02                  2
+5     304         1.25             0.133        20.5            2.00                  2
+6     363         1.62             0.130        21.8            2.01                  2
+7     396         0.88             0.134        25.7            2.03                  2
+8     400         1.75             0.131        28.5            2.65                  2
+9     400         0.62             0.132        34.7            2.47                  1
+10    400         0.62             0.132        43.8            2.92                  1
+====  ==========  ===============  ===========  ==============  ====================  ============
+
+A search with under 3 ms of signal did not pass in the model. With 3 ms it passed in about one
+search in 20, and from 7 ms on nearly always. Each bound is the largest error of any row with at
+least as much signal, rounded up to a whole fine bin, so it does not shrink as the signal grows
+shorter. The two-bin bound is well inside the pull-in range of the channel. In pull-in the FLL
+error e\ :sub:`f` is folded to a quarter cycle per 1 ms sub-dump (see the loop engine
+specification, Discriminators), so the FLL resolves up to ±250 Hz, four fine bins.
+
 Reacquisition
 -------------
 
