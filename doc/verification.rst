@@ -46,7 +46,8 @@ Models
      - Correlation shapes, the PLL jitter bound from linearized theory and a floating-point DLL model
    * - Acquisition model (``dv/py/acq_model.py``)
      - Decimated B1C samples, the jobs of each test and the expected peaks from a floating-point
-       search of the same snapshots, written before the run
+       search of the same snapshots, written before the run. It also gives the peak errors and
+       ratios of searches on windows that the signal covers only partly
    * - Unit reference models of the acquisition array and back end
      - The array's partials from its own Legendre table, code NCO and wipe table, and the back end's
        FFT, bin powers, tracker and ratio tests written from the specification
@@ -317,7 +318,11 @@ Tests
        outage of every signal, with ``REACQ_SEARCH.RETRIES`` set to cover every window that starts
        before the return (1 coarse bin, 1 snapshot). Every search in the outage must fail, no channel
        may be released, and every channel must be restarted by a narrow search (3 blocks, counted in
-       ``ACQ_PASSES``) within a quarter chip and 62.5 Hz of the generator. The last restart must come
+       ``ACQ_PASSES``) within a quarter chip of the generator. The Doppler must be within 62.5 Hz
+       when the window starts at or after the return, and within the partial-window bound of the
+       channel manager's specification (Accuracy of the start) when the window straddles it, with m
+       taken from the window's n0 and the return sample. Every restarted channel must then reach
+       ``TRACK_LOCKED`` with PLL lock within 300 ms of its restart. The last restart must come
        within the recovery bound of the channel manager's specification after the return, 179
        passes plus 10 us (22.4 ms) for k = 3, and no channel may be searched on more windows that
        start before the return than that section allows. Each retry must search a later window than
@@ -1207,18 +1212,20 @@ table says otherwise. The wall times were taken on the shared machine under load
      - 43 min, 19 min
    * - ``top_reacq_outage``
      - survey, lite
-     - Known issue. Lite passes (894 checks, 62.5 M cycles), and survey fails one check of 545
-       (34.7 M cycles). The last restart came 14.31 ms after the signals' return in lite and
-       14.93 ms in survey, against the bound of 22.38 ms. The channels lost lock 23 to 30 ms into
-       the outage and took four or five searches each, the last one passing. In survey, the window
-       that starts 5.95 ms before the return holds 4.05 ms of signal. Channel 0 passed on it and
-       started 83.7 Hz off the generator's Doppler, beyond the one fine bin that the test allows,
-       while the other two channels failed on it and restarted from the next window. Both runs were
-       made side by side on the shared machine, with the channel manager that shares the frozen
-       window. Runs on ``birch``, which is not a registered seed, passed in both builds, with the
-       last restart 9.01 ms (lite) and 6.00 ms (survey) after the return. One survey channel lost
-       lock 50 ms into the 60 ms outage there, so the outage leaves little margin for the loss
-     - 12 min, 13 min
+     - Known issue. With the partial-window bound and the relock check, lite fails two checks of
+       1,934 on ``amber``. Channel 0 lost lock 64.04 ms into the 60 ms outage, 4 ms after the
+       signals' return, while the other two lost it 28 and 29 ms in. Every restart was within its
+       bound. Channels 1 and 2 restarted from the window with 8.05 ms of signal (two fine bins
+       allowed) and channel 0 from a window after the return, the last 18.54 ms after the return
+       against 22.38 ms. They locked again 55.5, 250.7 and 99.1 ms after their restarts (bound
+       300 ms). In survey, channel 0 restarted from the window with 4.05 ms of signal within its
+       two-bin bound, and channels 1 and 2 restarted 14.93 and 14.54 ms after the return from a
+       window after it, with no failed check up to 190 ms after the restarts. Channel 2 locked
+       again 163.5 ms after its restart. That run had not finished when this table was written.
+       The earlier runs, whose tree did not have the asynchronous FIFO change, lost lock 23 to
+       30 ms into the outage on every channel. Whether that change moved the loss has not been
+       checked. Both runs were made side by side
+     - 16 min (lite)
 
 With the check of each restart's start against the generator added, ``top_reacq`` passed in lite on
 ``amber`` with the channel manager before the shared frozen window (2,849 checks, 159 M cycles,

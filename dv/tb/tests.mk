@@ -120,7 +120,7 @@ TESTS += top_reacq_outage
 top_reacq_outage_BENCH := top
 top_reacq_outage_SEEDS := amber
 top_reacq_outage_LONG := 1
-# Survey restarts a channel from a window that straddles the return with its Doppler 1.3 fine bins off
+# In lite one channel loses lock 64 ms into the 60 ms outage, after the signals' return
 top_reacq_outage_KNOWN := 1
 
 TESTS += top_mark_stamp
