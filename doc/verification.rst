@@ -1220,12 +1220,12 @@ table says otherwise. The wall times were taken on the shared machine under load
        against 22.38 ms. They locked again 55.5, 250.7 and 99.1 ms after their restarts (bound
        300 ms). In survey, channel 0 restarted from the window with 4.05 ms of signal within its
        two-bin bound, and channels 1 and 2 restarted 14.93 and 14.54 ms after the return from a
-       window after it, with no failed check up to 190 ms after the restarts. Channel 2 locked
-       again 163.5 ms after its restart. That run had not finished when this table was written.
+       window after it. Survey passed all 2,079 checks, with the channels locked again 289.1,
+       234.3 and 163.5 ms after their restarts, so channel 0 came within 11 ms of the bound.
        The earlier runs, whose tree did not have the asynchronous FIFO change, lost lock 23 to
        30 ms into the outage on every channel. Whether that change moved the loss has not been
        checked. Both runs were made side by side
-     - 16 min (lite)
+     - 33 min, 16 min
 
 With the check of each restart's start against the generator added, ``top_reacq`` passed in lite on
 ``amber`` with the channel manager before the shared frozen window (2,849 checks, 159 M cycles,
