@@ -1456,6 +1456,92 @@ figures give no rate either.
      - 12 min
      - 
 
+Long runs of the last changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The long tests below were run under the simulator on ``amber`` after the last changes to the design
+(the channel manager's split and shared reacquisition window, the defined out-of-range reads, the
+shortened carry chains, the DMA's tracking FIFO depth and the sample FIFO's flush handshake). Commit
+078be8a has the design RTL of this tree, and commit e8083a1 differs from it only in the sample
+FIFO's flush handshake. The runs were made side by side on the shared machine, whose load stayed
+between 12 and 25 on its eight cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 40 16
+
+   * - Test
+     - Build
+     - Commit
+     - Result
+     - Wall, processor
+   * - ``top_lock``
+     - lite
+     - 078be8a
+     - pass
+     - 723 s, 375 s
+   * - ``top_lock``
+     - survey
+     - e8083a1
+     - pass
+     - 814 s, 549 s
+   * - ``top_search_lock``
+     - survey
+     - 078be8a
+     - pass
+     - 809 s, 413 s
+   * - ``top_search_lock``
+     - lite
+     - e8083a1
+     - pass
+     - 475 s, 279 s
+   * - ``top_sec_sync``
+     - lite
+     - e8083a1
+     - pass
+     - 872 s, 565 s
+   * - ``top_coherent``
+     - lite
+     - e8083a1
+     - pass
+     - 1,274 s, 788 s
+   * - ``top_side_peak``
+     - lite
+     - 078be8a
+     - pass
+     - 1,742 s, 1,190 s
+   * - ``top_sustained``
+     - survey, lite
+     - 0e2e1a4
+     - pass, see "Sustained correlation" above
+     - 428 s, 277 s
+   * - ``top_sec_sync``
+     - survey
+     - 078be8a
+     - stopped unfinished at 160 ms of sample time with no failed check, for lack of time
+     - 
+   * - ``top_coherent``
+     - survey
+     - 078be8a
+     - stopped unfinished at 150 ms of sample time with no failed check, before the wrap at 400 ms
+     - 
+   * - ``top_reacq``, ``top_reacq_stop``
+     - survey
+     - 078be8a
+     - stopped unfinished after 13 M and 15 M cycles with no failed check
+     - 
+   * - ``top_sync_retry``
+     - lite
+     - 078be8a
+     - stopped unfinished at 80 ms of sample time with no failed check
+     - 
+
+``top_sync_gen`` in lite was still running when these figures were taken. Not run on these changes:
+``top_sync_gen`` and ``top_side_peak`` in survey, ``top_sync_retry`` in survey, ``acq_busy_target``
+and ``loop_jitter_coherent`` in either build, and every long test under Verilator except
+``top_sustained`` in lite, which passed on a tree before the tracking FIFO change. The survey
+Verilator testbench of ``top_sustained`` was being built when it was stopped for lack of time.
+
 Coverage
 --------
 
