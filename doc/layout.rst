@@ -286,11 +286,11 @@ Full survey build
 
 ``make synth`` synthesizes the full survey build at the slow corner against the 3,055 ps clock, and
 ``tools/synth_report.py`` gives the worst slack of each unit from its log. The figures below come
-from a run on commit d3c89f5, with two threads on a loaded machine (about 25 minutes of wall
-time). A run on commit b1e06cd, whose CORDIC differs only in how its operands are written, gave the
-same slack at every endpoint in 18 minutes. The clock is met with 46.1 ps to spare and no failing endpoint, with 1,274,300 cells
-(327,634 registers) and 320,664 um\ :sup:`2`. Synthesis's own layout estimate gives 143 ps to
-spare.
+from a run on commit fd49fb6, whose design RTL is that of this release tree, with two threads on a
+loaded machine. The clock is met with 84.2 ps to spare and no failing endpoint, with 1,259,888
+cells (323,318 registers) and 320,566 um\ :sup:`2`. Synthesis's own layout estimate leaves only
+2 ps to spare, against 143 ps in the earlier run on commit d3c89f5, which met the clock by 46.1 ps
+with the manager's move check closest.
 
 .. list-table::
    :header-rows: 1
@@ -299,42 +299,47 @@ spare.
    * - Unit
      - Worst slack (ps)
      - Endpoint
-   * - ``u_mgr``
-     - 46.1
-     - ``s1_move_ahead[47]``, from ``s0_cmd``
    * - ``u_loop``
-     - 85.5
-     - ``divide_den[39]``, from ``phase``
+     - 84.2
+     - ``u_track.u_filter.pll_accel_scaled[46]``, from ``pll_accel_lower``
+   * - ``u_mgr``
+     - 92.6
+     - ``predict_shift[47]``, from ``predict_target``
+   * - ``u_acq``
+     - 229.5
+     - ``u_backend.u_tracker.mean_high[31]``
    * - ``u_meas``
-     - 172.1
+     - 250.3
      - ``remainder[31]``
    * - ``u_lanes``
-     - 312.7
-     - ``u_nco.state_q``
-   * - ``u_acq``
-     - 365.6
-     - ``u_backend.u_tracker.mean_low[31]``
+     - 306.8
+     - ``u_replica.line[0][56]``
    * - ``u_dma``
-     - 443.7
+     - 400.3
      - ``g_ring[0].u_ring.level[6]``
    * - ``u_front``
-     - 1,051.9
-     - ``u_agc.window_high[30]``
+     - 824.5
+     - ``u_decimator.product_i[3][14]``
    * - ``u_regs``
-     - 1,128.6
-     - ``u_banks.commit_buf[64]``
+     - 1,250.9
+     - ``handoff_cfg[74]``
    * - ``u_codegen``
-     - 1,347.9
-     - ``secondary_word[1]``
+     - 1,342.8
+     - ``secondary_word[7]``
    * - ``u_sync``
-     - 1,486.4
-     - ``u_stream.left[11]``
+     - 1,432.0
+     - ``u_stream.buffer[30]``
    * - Top-level ports
-     - 1,578.7
-     - ``m_axi_wdata[18]``
+     - 1,572.7
+     - ``m_axi_wdata[15]``
    * - Core glue
-     - 2,600.9
+     - 2,636.5
      - ``codegen_ready_q``
+
+The manager's closest path is new: the reacquisition prediction's shift of its reference sample to
+the frozen window's n0, a 48-bit sum of three terms in one stage. The loop filter's scaled
+acceleration had 219 ps and more in earlier runs and did not change, which shows again how far the
+results of an unchanged unit move between runs.
 
 The run on the commit before these changes (5569b39) met the clock by 7.8 ps. Five groups of
 paths came within 50 ps of the clock there or in a trial run, and four were shortened in the RTL
@@ -352,11 +357,9 @@ without a change of latency or of any result:
   flags, which fan out to every tap bit, now pick among finished sums instead of steering the
   adders.
 
-The channel manager's move check (``s1_move_ahead``, +30.3 ps before, +46.1 ps here) was not
-changed and is the one path left within 50 ps. Its 48-bit subtraction of the current sample from the
-move sample can be split in halves in stage 1, with the checks of stage 2 taken from the halves and
-the borrow. Results of a unit that did not change move by up to 165 ps between runs, as the loop's
-divider operands (``divide_num`` at 219 ps before, ``divide_den`` at 85.5 ps here) show.
+The channel manager's move check (``s1_move_ahead``, +30.3 ps before, +46.1 ps on d3c89f5) was then
+rebuilt from an 8-bit subtraction and a compare of the upper bits, and it is no longer among the
+closest paths (``doc/spec/mgr.rst``, Timing).
 
 The cells grew by about 21,000 (1.7 %) against the earlier run and the registers by 8,800, nearly
 all in the lanes. There the NCO's command registers show 241 bits per slot against 139 before,
