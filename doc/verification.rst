@@ -1510,6 +1510,11 @@ between 12 and 25 on its eight cores.
      - 078be8a
      - pass
      - 1,742 s, 1,190 s
+   * - ``top_sync_gen``
+     - lite
+     - 078be8a
+     - pass
+     - 1,804 s, 767 s
    * - ``top_sustained``
      - survey, lite
      - 0e2e1a4
@@ -1536,7 +1541,7 @@ between 12 and 25 on its eight cores.
      - stopped unfinished at 80 ms of sample time with no failed check
      - 
 
-``top_sync_gen`` in lite was still running when these figures were taken. Not run on these changes:
+Not run on these changes:
 ``top_sync_gen`` and ``top_side_peak`` in survey, ``top_sync_retry`` in survey, ``acq_busy_target``
 and ``loop_jitter_coherent`` in either build, and every long test under Verilator except
 ``top_sustained`` in lite, which passed on a tree before the tracking FIFO change. The survey
