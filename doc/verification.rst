@@ -562,6 +562,11 @@ takes seconds, and their Verilator runs are left to ``make test-long``:
      - survey, lite
      - The testbench takes nine minutes of processor time to build, and each run takes a second. The
        engine's tests in the reduced build run the back end under Verilator
+   * - ``mgr_reacq_all``, ``mgr_reacq_capture``, ``mgr_reacq_share``, ``mgr_reacq_retry``
+     - survey
+     - 85 to 180 s of processor time a run, 16 minutes in all. Their lite runs stay in ``make test``,
+       and the coverage of ``make test`` without the survey runs was computed from the last run's
+       counts as unchanged (every cover point hit, the same line and branch totals)
    * - ``top_search_absent``, ``top_job_queue``
      - survey, lite
      - 300 to 510 s a run, most of it spent on a 10 ms snapshot capture
@@ -625,9 +630,9 @@ Measured time
 is about its processor time divided by the number of cores. Every build and run prints its wall and
 processor seconds, and ``make test`` adds them up.
 
-The last run of ``.ci/run`` on a clean clone with an empty ``HOME``, with six jobs on the shared
-8-core machine while an equivalence proof ran beside it, passed in 1,793 s of wall time, on commit
-d71ec72. The table gives its steps.
+The last run of ``.ci/run`` on a clean clone with an empty ``HOME``, with eight jobs on the shared
+8-core machine while long simulations, a synthesis and other builds ran beside it (load 9 to 25),
+passed in 3,607 s of wall time, on commit 8310113. The table gives its steps.
 
 .. list-table::
    :header-rows: 1
@@ -638,27 +643,30 @@ d71ec72. The table gives its steps.
      - Wall time, and what ran
    * - ``make lint``
      - 0.3 min
-     - 19 s
+     - 32 s
    * - ``make test``
-     - 162 min
-     - 26 min. 661 runs, all passed (99.2 min of processor time), and the testbench builds (61.4 min)
+     - 203 min
+     - 40 min. 737 runs, all passed (130.6 min of processor time), and the testbench builds (70.6 min)
    * - ``make coverage``
      - 0.07 min
-     - 4 s, over 291 Verilator runs
+     - 4 s, over 329 Verilator runs
    * - ``make elab``
-     - 0.03 min
-     - 2 s
+     - 0.05 min
+     - 3 s
    * - ``make mutants``
-     - 6.7 min
-     - 73 s, every row killed but the three listed in ``dv/mutants/open.tsv``
+     - 8.5 min
+     - 86 s, 37 rows passed, three listed in ``dv/mutants/open.tsv``
    * - ``make formal``
-     - 2.8 min
-     - 157 s, 14 proofs
+     - 18.4 min
+     - 1078 s, 21 proofs, one at a time
 
-``make ci`` therefore needs about 172 minutes of processor time, which is about 86 minutes of wall
-time on a 2-core machine of its own. This figure is computed from the run above and was not measured
-on two cores. A run held to two of the shared machine's cores with ``taskset`` was started and then
-stopped, because the other work on the machine left it well under two cores.
+``make ci`` therefore took about 230 minutes of processor time, more than the 180 minutes that
+keep a 2-core machine within the 120 minutes of its limit. Processor time grows when the machine is
+oversubscribed, so part of this is load, but the figure was not measured on a machine of its own.
+After the run, the survey Verilator runs of ``mgr_reacq_all``, ``mgr_reacq_capture``,
+``mgr_reacq_share`` and ``mgr_reacq_retry`` (958 s of processor time in that run) moved to ``make
+test-long``, which leaves about 214 minutes by the run's own time files. That figure is computed,
+not measured, and it is still above 180 minutes.
 
 Mutants
 -------
