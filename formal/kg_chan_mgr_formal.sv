@@ -100,7 +100,7 @@ module kg_chan_mgr_formal
       lost <= '0;
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (u_mgr.decide_new_gen && int'(u_mgr.decide_channel) == c) lost[c] <= 1'b0;
+        if (u_mgr.cmd.decide_new_gen && int'(u_mgr.decide_channel) == c) lost[c] <= 1'b0;
         else if (u_mgr.loss_current && int'(u_mgr.loss_event.channel) == c) lost[c] <= 1'b1;
       end
     end

@@ -18,7 +18,7 @@ bind kg_chan_mgr kg_mgr_chk u_mgr_chk (
     .result_ready   (acq_results.ready),
     .loss_current   (loss_current),
     .loss_channel   (loss_event.channel),
-    .decide_new_gen (decide_new_gen),
+    .decide_new_gen (cmd.decide_new_gen),
     .decide_channel (decide_channel),
     .reacq_pick     (reacq_pick),
     .reacq_channel  (reacq_channel),

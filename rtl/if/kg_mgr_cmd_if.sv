@@ -34,7 +34,10 @@ interface kg_mgr_cmd_if;
   mgr_action_e                    decide_action;
   gen_t                           decide_gen;
   logic        [   ANTENNA_W-1:0] decide_antenna;
+  // The manager reads only the channel, operation, codes and settings of the decided command
+  /* verilator lint_off UNUSEDSIGNAL */
   host_cmd_t                      decide_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Finished predictions
   logic                           done_valid;

@@ -413,37 +413,16 @@ module kg_chan_mgr
   assign cmd.predict_epoch = predict_ref;
   assign cmd.predict_carr_rate = predict_loss.carr_rate;
 
-  // Take the admissions and the last stage's decision
+  // Take the admissions and the decided channel
   logic admit_release;
   logic channel_ok;
-  logic decide_accept;
-  logic decide_error;
-  logic decide_new_gen;
-  logic decide_event;
-  mgr_event_e decide_event_kind;
-  mgr_action_e decide_action;
-  gen_t decide_gen;
-  logic [ANTENNA_W-1:0] decide_antenna;
   channel_t decide_channel;
   index_t decide_index;
-  // Only the channel, operation, codes and settings of the decided command are read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  host_cmd_t s2_cmd;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign admit_release = cmd.admit_release;
   assign handoff_admit = cmd.handoff_admit;
   assign predict_admit = cmd.predict_admit;
-  assign decide_accept = cmd.decide_accept;
-  assign decide_error = cmd.decide_error;
-  assign decide_new_gen = cmd.decide_new_gen;
-  assign decide_event = cmd.decide_event;
-  assign decide_event_kind = cmd.decide_event_kind;
-  assign decide_action = cmd.decide_action;
-  assign decide_gen = cmd.decide_gen;
-  assign decide_antenna = cmd.decide_antenna;
-  assign s2_cmd = cmd.decide_cmd;
-  assign decide_channel = s2_cmd.channel;
+  assign decide_channel = cmd.decide_cmd.channel;
   assign decide_index = index_t'(decide_channel);
   assign channel_ok = int'(decide_channel) < NUM_CHANNELS;
 
@@ -470,16 +449,20 @@ module kg_chan_mgr
 
   assign loss_current = loss_valid && (int'(loss_event.channel) < NUM_CHANNELS) &&
       active_read[loss_index] && (gen_read[loss_index] == loss_event.gen) &&
-      !(decide_new_gen && decide_channel == loss_event.channel);
+      !(cmd.decide_new_gen && decide_channel == loss_event.channel);
 
   assign loss_we = loss_current && reacquire_read[loss_index];
   assign loss_waddr = loss_index;
   assign loss_wdata = '{epoch_sample: loss_event.epoch_sample, carr_rate: loss_event.carr_rate};
 
   // Remember the codes of every started channel
-  assign codes_we = decide_accept && channel_ok && (decide_action == ACTION_START);
+  assign codes_we = cmd.decide_accept && channel_ok && (cmd.decide_action == ACTION_START);
   assign codes_waddr = decide_index;
-  assign codes_wdata = '{pilot_code: s2_cmd.pilot_code, data_code: s2_cmd.data_code, sec_code: s2_cmd.sec_code};
+  assign codes_wdata = '{
+          pilot_code: cmd.decide_cmd.pilot_code,
+          data_code: cmd.decide_cmd.data_code,
+          sec_code: cmd.decide_cmd.sec_code
+      };
 
   // A retry waits for a new capture while its failed window is still the frozen one
   logic retry_wait;
@@ -534,23 +517,23 @@ module kg_chan_mgr
           if (!reacquire[c]) release_pending[c] <= 1'b1;
           else if (!reacq_search[c]) reacq_pending[c] <= 1'b1;
         end
-        if (decide_accept && int'(decide_channel) == c) begin
-          gen[c] <= decide_gen;
-          antenna[c] <= decide_antenna;
-          case (decide_action)
+        if (cmd.decide_accept && int'(decide_channel) == c) begin
+          gen[c] <= cmd.decide_gen;
+          antenna[c] <= cmd.decide_antenna;
+          case (cmd.decide_action)
             ACTION_START: begin
               active[c] <= 1'b1;
               allocated[c] <= 1'b1;
-              reacquire[c] <= s2_cmd.loop_cfg.reacquire;
+              reacquire[c] <= cmd.decide_cmd.loop_cfg.reacquire;
             end
             ACTION_STOP: begin
               active[c] <= 1'b0;
-              if (s2_cmd.op == HOST_CMD_RELEASE) allocated[c] <= 1'b0;
+              if (cmd.decide_cmd.op == HOST_CMD_RELEASE) allocated[c] <= 1'b0;
             end
-            ACTION_SETTINGS: reacquire[c] <= s2_cmd.loop_cfg.reacquire;
+            ACTION_SETTINGS: reacquire[c] <= cmd.decide_cmd.loop_cfg.reacquire;
             default: ;
           endcase
-          if (decide_new_gen) begin
+          if (cmd.decide_new_gen) begin
             reacq_pending[c] <= 1'b0;
             reacq_search[c] <= 1'b0;
             reacq_wait[c] <= 1'b0;
@@ -629,10 +612,10 @@ module kg_chan_mgr
       .lost_kind     (MGR_EVENT_LOST),
       .lost_channel  (loss_event.channel),
       .lost_gen      (loss_event.gen),
-      .decide_valid  (decide_event),
-      .decide_kind   (decide_event_kind),
+      .decide_valid  (cmd.decide_event),
+      .decide_kind   (cmd.decide_event_kind),
       .decide_channel(decide_channel),
-      .decide_gen    (decide_gen),
+      .decide_gen    (cmd.decide_gen),
       .pop           (event_pop),
       .head_valid    (event_valid),
       .head          (event_head),
@@ -648,8 +631,8 @@ module kg_chan_mgr
       error_count <= '0;
       cmd_error_event <= 1'b0;
     end else begin
-      cmd_error_event <= decide_error;
-      if (decide_error && error_count != COUNT_W'(COUNT_MAX)) error_count <= error_count + 1'b1;
+      cmd_error_event <= cmd.decide_error;
+      if (cmd.decide_error && error_count != COUNT_W'(COUNT_MAX)) error_count <= error_count + 1'b1;
     end
   end
 
