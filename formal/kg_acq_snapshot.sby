@@ -8,7 +8,7 @@ mode prove
 abc pdr
 
 [script]
-lite: read_slang -G SNAPSHOT_SAMPLES=9 kg_build_pkg.sv kg_pkg.sv kg_acq_pkg.sv kg_decim_if.sv kg_acq_snap_if.sv kg_ram_1p.sv kg_acq_snapshot.sv kg_acq_snapshot_formal.sv --top kg_acq_snapshot_formal
+lite: read_slang -G SNAPSHOT_SAMPLES=9 kg_build_pkg.sv kg_pkg.sv kg_acq_pkg.sv kg_decim_if.sv kg_acq_snap_if.sv kg_ram_flops.sv kg_ram_1p.sv kg_acq_snapshot.sv kg_acq_snapshot_formal.sv --top kg_acq_snapshot_formal
 prep -top kg_acq_snapshot_formal
 
 [files]
@@ -17,6 +17,7 @@ prep -top kg_acq_snapshot_formal
 ../rtl/pkg/kg_acq_pkg.sv
 ../rtl/if/kg_decim_if.sv
 ../rtl/if/kg_acq_snap_if.sv
+../rtl/common/kg_ram_flops.sv
 ../rtl/common/kg_ram_1p.sv
 ../rtl/acq/kg_acq_snapshot.sv
 kg_acq_snapshot_formal.sv

@@ -16,5 +16,6 @@ rtl/if/kg_acq_psum_if.sv
 rtl/if/kg_mgr_cmd_if.sv
 rtl/common/kg_sync_2ff.sv
 rtl/common/kg_sync_fifo.sv
+rtl/common/kg_ram_flops.sv
 rtl/common/kg_ram_1p.sv
 rtl/common/kg_ram_1r1w.sv
