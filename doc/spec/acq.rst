@@ -439,7 +439,7 @@ eight 256x256 macros instead of 64 of 256x32. The choices of the other users of 
 store, loop state, register banks) are unchanged.
 
 Both RAM wrappers (``kg_ram_1p`` and the one-read one-write ``kg_ram_1r1w``) keep an array of up to
-4,096 bits in registers. When ``DEPTH`` is not a power of two, an address of ``DEPTH`` or more reads
+4,096 bits in registers, through the flop array ``kg_ram_flops`` that they share. When ``DEPTH`` is not a power of two, an address of ``DEPTH`` or more reads
 zero and a write to it is dropped, so no read passes the end of the array. A deeper array is built
 from macros. There, an address past ``DEPTH`` reaches the spare entries of the last row of macros,
 and an address past every row reads zero.

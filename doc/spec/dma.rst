@@ -87,7 +87,7 @@ The master only writes. It has no read channels and never reads host memory.
    * - ``m_axi_wstrb``
      - all ones, except on a write-back
    * - ``m_axi_bready``
-     - 1 outside reset
+     - 1, except during reset and in the first cycle after it
 
 Each entry is written as one burst of four beats at a 64-byte aligned address,
 so no burst crosses a 4 KB boundary and none is longer than 16 beats. Beat 0
@@ -404,7 +404,7 @@ Entry formats
 
 Every entry is 512 bits. Word 0 is bits 31:0 of the entry and lies at the
 lowest address. Beat 0 of the burst carries words 0 to 3. Bits not listed are
-zero in measurement and raw entries. The DMA changes only word 1 of an entry
+zero in measurement, dump and raw entries. The DMA changes only word 1 of an entry
 and writes every other bit as its producer gave it.
 
 Measurement record (``meas_record_t``)
@@ -502,8 +502,8 @@ Tracking record (``track_record_t``)
      - 15:0, 31:16
      - ``dll_disc``, ``sll_disc``
    * - 12
-     - 15:0
-     - ``cn0``
+     - 15:0, 31:16
+     - ``cn0``, ``coherent_disc``
    * - 13
      - 31:0
      - ``carr_rate``
@@ -513,6 +513,36 @@ Tracking record (``track_record_t``)
    * - 15
      - 31:0
      - ``subc_ofs``
+
+Dump record (``dump_record_t``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A channel in streaming mode gives a dump record instead of a tracking record
+for every live dump, on the tracking ring. The taps do not fall on word
+boundaries, so the table gives entry bits. Tap k (``TAP_DATA_P`` = 0 to
+``TAP_QMBOC_P`` = 6) takes 54 bits from bit 128 + 54k, Q in the low 27 bits
+and I in the high 27 bits, each a two's-complement value shifted right by
+``tap_shift``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry bits
+     - Field
+   * - 7:0, 15:8, 23:16, 31:24
+     - ``entry_type`` (0x04), ``channel``, ``gen``, ``flags``
+   * - 63:32
+     - ``seq_num``
+   * - 95:64
+     - ``sample_lo``
+   * - 111:96, 115:112, 116, 127:117
+     - ``sample_hi``, ``ms_idx``, ``sec_chip``, ``sec_idx``
+   * - 505:128
+     - ``taps[0]`` to ``taps[6]``
+   * - 508:506, 509
+     - ``tap_shift``, ``antenna``
+   * - 511:510
+     - reserved
 
 Raw block (``raw_block_t``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -342,8 +342,8 @@ Dump read port
 ~~~~~~~~~~~~~~
 
 The reader pulses ``dump_rd.req`` with ``lane`` and ``slot`` and gets
-``rvalid`` with that channel's ``taps`` exactly ``DUMP_READ_LATENCY`` = 2
-cycles later. Requests can be sent on back-to-back cycles. A read frees the
+``rvalid`` with that channel's ``taps`` exactly 2 cycles later, which the
+loop engine takes as its ``DUMP_RD_LATENCY``. Requests can be sent on back-to-back cycles. A read frees the
 dump slot. A dump into a slot that is still unread is asserted never to
 happen. A read of a slot in the cycle that a new dump lands returns the earlier
 dump, and the new dump stays unread.

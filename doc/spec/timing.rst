@@ -222,5 +222,7 @@ All four tests pass in both builds under both simulators with seeds ``amber``
 and ``birch``.
 The survey build has no timing ports, and its run checks the unit with 8 core
 cycles per sample only. The periods are far shorter than a second to keep the
-runs short, which the rules do not depend on. No test runs the unit at the
-top level.
+runs short, which the rules do not depend on. At the top level, ``top_pps``,
+``top_time_mark``, ``top_pps_modes`` and ``top_mark_stamp`` run the unit
+through the registers in the lite build, and in the survey build they check
+that its registers read zero.
