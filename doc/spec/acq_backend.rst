@@ -65,7 +65,7 @@ been written (``buf_free`` low for it), and the array must never write the
 buffer being read. The checker asserts both.
 
 Each buffer drives its macro pins (enable, write enable and address) straight from registers,
-because one address net reaches all 40 macros of the buffer. The row is written in the cycle after
+because one address net reaches all 45 macros of the buffer (9 in the layout build). The row is written in the cycle after
 its eighth hypothesis arrives, and a read gives its row two cycles after the request.
 
 ``passes.ready`` is high only while the back end is idle, out of reset and

@@ -698,7 +698,7 @@ Polarity
 
 The polarity bit says that the Costas loop settled half a cycle off, so that
 the pilot prompt has the opposite sign to the one the signal definition gives.
-It changes in two places:
+It changes in three places:
 
 * On the dump that switches a channel to ``TRACK_LOCKED``, it is set to the
   sign bit of the PLL prompt's I value, inverted when the dump's ``sec_chip``

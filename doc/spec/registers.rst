@@ -33,8 +33,8 @@ Bank accesses wait while a commit reads the bank RAM, and a bank read that arriv
 bank write is served first. A bank read accepted while a bank write is between its handshake and
 its ``BVALID`` may return the old or the new word, and one accepted after ``BVALID`` returns the new
 word. AWREADY, WREADY and ARREADY are low while the core reset is asserted
-and in the first cycle after it is released, and they rise at the second clock edge with the reset
-high. A transfer that is valid in the first cycle after reset is therefore accepted one cycle later
+and in the first cycle after it is released, and they rise at the first clock edge that samples the
+reset high. A transfer that is valid in the first cycle after reset is therefore accepted one cycle later
 and completes normally. The core reset is also the reset of the AXI-Lite interconnect, so no
 response is owed across it, and a response that was pending when the reset came is dropped.
 
