@@ -332,6 +332,8 @@ within 90% of a pass time (36,828 cycles) after it is taken.
 Each test was run with seed amber in the survey and lite builds, under the
 team simulator (started from random register values) and under Verilator.
 The layout build (H = 128) was run by hand under the team simulator only.
+For ``acq_backend_flip_early``, which came later, the table gives only its
+simulator runs with seed amber.
 
 .. list-table::
    :header-rows: 1
@@ -354,6 +356,12 @@ The layout build (H = 128) was run by hand under the team simulator only.
      - pass
      - pass
      - pass
+   * - ``acq_backend_flip_early``
+     - pass
+     - not run
+     - pass
+     - not run
+     - not run
    * - ``acq_backend_offset``
      - pass
      - pass
