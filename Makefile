@@ -19,12 +19,14 @@ test_builds = $(or $($(1)_BUILDS),$($($(1)_BENCH)_BUILDS))
 runs_in = $(foreach m,$(SIMULATORS),$(foreach b,$(call $(3),$(1),$(m)),$(foreach s,$(2),$(1).$(b).$(s).$(m))))
 
 # A test or its testbench may limit the builds that a simulator runs in CI (<test>_CI_BUILDS_<simulator>,
-# <bench>_CI_BUILDS_<simulator>, none for no build); the others go to test-long
+# <bench>_CI_BUILDS_<simulator>, none for no build), and a test its seeds (<test>_CI_SEEDS_<simulator>);
+# the other runs go to test-long
 ci_builds = $(filter $(call test_builds,$(1)),$(or $($(1)_CI_BUILDS_$(2)),$($($(1)_BENCH)_CI_BUILDS_$(2)),$(call test_builds,$(1))))
-rest_builds = $(filter-out $(call ci_builds,$(1),$(2)),$(call test_builds,$(1)))
+ci_seeds = $(filter $(2),$(or $($(1)_CI_SEEDS_$(3)),$(2)))
 run_names = $(call runs_in,$(1),$(2),test_builds)
-ci_run_names = $(call runs_in,$(1),$(2),ci_builds)
-rest_run_names = $(call runs_in,$(1),$(2),rest_builds)
+ci_run_names = $(foreach m,$(SIMULATORS),$(foreach b,$(call ci_builds,$(1),$(m)),\
+  $(foreach s,$(call ci_seeds,$(1),$(2),$(m)),$(1).$(b).$(s).$(m))))
+rest_run_names = $(filter-out $(call ci_run_names,$(1),$(2)),$(call run_names,$(1),$(2)))
 bench_names = $(foreach b,$($(1)_BUILDS),$(foreach m,$(SIMULATORS),$(1).$(b).$(m)))
 run_bench = $($(call field,1,$(1))_BENCH).$(call field,2,$(1)).$(call field,4,$(1))
 
@@ -63,7 +65,7 @@ ci:
 	@+$(call timed_step,formal)
 
 list-tests:
-	@$(foreach t,$(TESTS),echo "$(t) bench=$($(t)_BENCH) builds=$(call test_builds,$(t)) seeds=$($(t)_SEEDS)$(if $($(t)_LONG_SEEDS), long-seeds=$($(t)_LONG_SEEDS))$(foreach m,$(SIMULATORS),$(if $(or $($(t)_CI_BUILDS_$(m)),$($($(t)_BENCH)_CI_BUILDS_$(m))), ci-builds-$(m)=$(or $(call ci_builds,$(t),$(m)),none)))$(if $($(t)_LONG), long)$(if $($(t)_KNOWN), known-issue)";)
+	@$(foreach t,$(TESTS),echo "$(t) bench=$($(t)_BENCH) builds=$(call test_builds,$(t)) seeds=$($(t)_SEEDS)$(if $($(t)_LONG_SEEDS), long-seeds=$($(t)_LONG_SEEDS))$(foreach m,$(SIMULATORS),$(if $(or $($(t)_CI_BUILDS_$(m)),$($($(t)_BENCH)_CI_BUILDS_$(m))), ci-builds-$(m)=$(or $(call ci_builds,$(t),$(m)),none)))$(foreach m,$(SIMULATORS),$(if $($(t)_CI_SEEDS_$(m)), ci-seeds-$(m)=$(call ci_seeds,$(t),$($(t)_SEEDS),$(m))))$(if $($(t)_LONG), long)$(if $($(t)_KNOWN), known-issue)";)
 
 # Build each testbench once per build and simulator
 benches: $(addprefix $(OUT)/bench/,$(addsuffix /status,$(ALL_BENCHES)))
