@@ -3,6 +3,8 @@ acq_array_FILES := dv/unit/acq_array/acq_array.f
 acq_array_TOP := tb_acq_array
 acq_array_BUILDS := survey lite pnr
 acq_array_RANDOM_INIT := kg_acq_array kg_acq_replica kg_acq_chip_fetch kg_acq_wipe kg_acq_cells kg_acq_readout kg_codegen
+# Verilator runs the survey build in make test-long only. The lite and reduced builds stay in make test
+acq_array_CI_BUILDS_verilator := lite pnr
 
 TESTS += acq_array_pass
 acq_array_pass_BENCH := acq_array

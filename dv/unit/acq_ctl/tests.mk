@@ -3,6 +3,9 @@ acq_ctl_FILES := dv/unit/acq_ctl/acq_ctl.f
 acq_ctl_TOP := tb_acq_ctl
 acq_ctl_BUILDS := survey lite
 acq_ctl_RANDOM_INIT := kg_acq_snapshot kg_acq_ctrl
+# Verilator runs the survey build in make test-long only, because its testbench takes 30 s of processor
+# time to build for runs of under a second
+acq_ctl_CI_BUILDS_verilator := lite
 
 TESTS += acq_ctl_capture
 acq_ctl_capture_BENCH := acq_ctl

@@ -3,6 +3,9 @@ codegen_FILES := dv/unit/codegen/codegen.f
 codegen_TOP := tb_codegen
 codegen_BUILDS := survey lite
 codegen_RANDOM_INIT := kg_codegen
+# Verilator runs the survey build in make test-long only, because its testbench takes eight and a half
+# minutes of processor time to build
+codegen_CI_BUILDS_verilator := lite
 
 TESTS += codegen_store
 codegen_store_BENCH := codegen

@@ -3,6 +3,9 @@ dma_FILES := dv/unit/dma/dma.f
 dma_TOP := tb_dma
 dma_BUILDS := survey lite
 dma_RANDOM_INIT := kg_dma
+# Verilator runs the survey build in make test-long only, because its testbench takes a minute and a half
+# of processor time to build
+dma_CI_BUILDS_verilator := lite
 
 TESTS += dma_rings
 dma_rings_BENCH := dma

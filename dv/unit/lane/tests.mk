@@ -3,6 +3,9 @@ lane_FILES := dv/unit/lane/lane.f
 lane_TOP := tb_lane
 lane_BUILDS := survey lite
 lane_RANDOM_INIT := kg_lane_array kg_codegen
+# Verilator runs the survey build in make test-long only, because its testbench takes three minutes of
+# processor time to build and its runs four more
+lane_CI_BUILDS_verilator := lite
 
 TESTS += lane_taps
 lane_taps_BENCH := lane

@@ -3,6 +3,9 @@ loop_FILES := dv/unit/loop/loop.f
 loop_TOP := tb_loop
 loop_BUILDS := survey lite
 loop_RANDOM_INIT := kg_loop_engine
+# Verilator runs the survey build in make test-long only, because its testbench takes three minutes of
+# processor time to build and its runs two more
+loop_CI_BUILDS_verilator := lite
 
 TESTS += loop_pullin
 loop_pullin_BENCH := loop

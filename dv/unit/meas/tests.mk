@@ -3,6 +3,9 @@ meas_FILES := dv/unit/meas/meas.f
 meas_TOP := tb_meas
 meas_BUILDS := survey lite
 meas_RANDOM_INIT := kg_meas_latch
+# Verilator runs the survey build in make test-long only, because its testbench takes 40 s of processor
+# time to build for a run of under a second
+meas_CI_BUILDS_verilator := lite
 
 TESTS += meas_latch
 meas_latch_BENCH := meas

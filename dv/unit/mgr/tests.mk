@@ -3,6 +3,9 @@ mgr_FILES := dv/unit/mgr/mgr.f
 mgr_TOP := tb_mgr
 mgr_BUILDS := survey lite
 mgr_RANDOM_INIT := kg_chan_mgr kg_mgr_cmd
+# Verilator runs the survey build in make test-long only, because its testbench takes a minute and a half
+# of processor time to build
+mgr_CI_BUILDS_verilator := lite
 
 TESTS += mgr_job_refuse
 mgr_job_refuse_BENCH := mgr

@@ -3,6 +3,9 @@ regfile_FILES := dv/unit/regfile/regfile.f
 regfile_TOP := tb_regfile
 regfile_BUILDS := survey lite
 regfile_RANDOM_INIT := kg_regfile
+# Verilator runs the survey build in make test-long only, because its testbench takes two minutes of
+# processor time to build
+regfile_CI_BUILDS_verilator := lite
 
 TESTS += regfile_map
 regfile_map_BENCH := regfile

@@ -3,6 +3,9 @@ timing_FILES := dv/unit/timing/timing.f
 timing_TOP := tb_timing
 timing_BUILDS := survey lite
 timing_RANDOM_INIT := kg_timing
+# Verilator runs the survey build in make test-long only, because its testbench takes a minute of
+# processor time to build
+timing_CI_BUILDS_verilator := lite
 
 TESTS += timing_pps
 timing_pps_BENCH := timing
