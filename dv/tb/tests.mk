@@ -16,6 +16,8 @@ TESTS += top_track
 top_track_BENCH := top
 top_track_SEEDS := amber birch
 top_track_LONG_SEEDS := cedar
+# Verilator runs birch in make test-long. The loop and lane unit tests track under Verilator on both seeds
+top_track_CI_SEEDS_verilator := amber
 
 # Verilator runs this in make test-long only, at one to two minutes a run
 TESTS += top_raw
@@ -28,11 +30,15 @@ TESTS += top_reset
 top_reset_BENCH := top
 top_reset_SEEDS := amber birch
 top_reset_LONG_SEEDS := cedar
+# Verilator runs birch in make test-long. Each unit's reset test runs under Verilator on both seeds
+top_reset_CI_SEEDS_verilator := amber
 
 TESTS += top_random_init
 top_random_init_BENCH := top
 top_random_init_SEEDS := amber birch
 top_random_init_LONG_SEEDS := cedar
+# Verilator runs birch in make test-long. Every Verilator run starts from random values
+top_random_init_CI_SEEDS_verilator := amber
 
 TESTS += top_lock
 top_lock_BENCH := top
@@ -73,6 +79,8 @@ top_job_queue_CI_BUILDS_verilator := none
 TESTS += top_pps
 top_pps_BENCH := top
 top_pps_SEEDS := amber birch
+# Verilator runs birch in make test-long. The timing unit tests run under Verilator on both seeds
+top_pps_CI_SEEDS_verilator := amber
 
 TESTS += top_time_mark
 top_time_mark_BENCH := top
@@ -81,6 +89,8 @@ top_time_mark_SEEDS := amber birch
 TESTS += top_blanking
 top_blanking_BENCH := top
 top_blanking_SEEDS := amber birch
+# Verilator runs birch in make test-long. The front end's blanking tests run under Verilator on both seeds
+top_blanking_CI_SEEDS_verilator := amber
 
 # Verilator runs this and top_move in make test-long only, at two to six minutes a run
 TESTS += top_stream

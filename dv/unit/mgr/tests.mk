@@ -31,10 +31,11 @@ TESTS += mgr_handoff_burst
 mgr_handoff_burst_BENCH := mgr
 mgr_handoff_burst_SEEDS := amber birch
 
-# The survey Verilator runs of the reacquisition tests take minutes each and go to make test-long
+# These reacquisition tests take 45 to 80 s a run in lite under Verilator, which runs them on birch in
+# make test-long
 TESTS += mgr_reacq_all
 mgr_reacq_all_BENCH := mgr
-mgr_reacq_all_CI_BUILDS_verilator := lite
+mgr_reacq_all_CI_SEEDS_verilator := amber
 mgr_reacq_all_SEEDS := amber birch
 
 TESTS += mgr_reacq_stop
@@ -43,7 +44,6 @@ mgr_reacq_stop_SEEDS := amber
 
 TESTS += mgr_reacq_capture
 mgr_reacq_capture_BENCH := mgr
-mgr_reacq_capture_CI_BUILDS_verilator := lite
 mgr_reacq_capture_SEEDS := amber
 
 TESTS += mgr_reset
@@ -56,10 +56,10 @@ mgr_credit_full_SEEDS := amber birch
 
 TESTS += mgr_reacq_share
 mgr_reacq_share_BENCH := mgr
-mgr_reacq_share_CI_BUILDS_verilator := lite
+mgr_reacq_share_CI_SEEDS_verilator := amber
 mgr_reacq_share_SEEDS := amber birch
 
 TESTS += mgr_reacq_retry
 mgr_reacq_retry_BENCH := mgr
-mgr_reacq_retry_CI_BUILDS_verilator := lite
+mgr_reacq_retry_CI_SEEDS_verilator := amber
 mgr_reacq_retry_SEEDS := amber birch
