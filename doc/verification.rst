@@ -502,9 +502,13 @@ whole testbench from random values. A test can also set these variables:
      - Files made before the run and plusargs of the run, with ``%`` standing for the build
    * - ``<test>_BUILDS``
      - Builds of the test, if fewer than those of its testbench
-   * - ``<test>_CI_BUILDS_<simulator>``
+   * - ``<test>_CI_BUILDS_<simulator>``, ``<bench>_CI_BUILDS_<simulator>``
      - Builds that ``make test`` runs under that simulator, or ``none``. The test's other builds
-       under that simulator run in ``make test-long``
+       under that simulator run in ``make test-long``. A test's setting takes precedence over its
+       testbench's
+   * - ``<test>_CI_SEEDS_<simulator>``
+     - Seeds that ``make test`` runs under that simulator. The test's other seeds under that
+       simulator run in ``make test-long``
    * - ``<test>_FOUR_STATE := 1``
      - The simulator starts the design from unknown values instead of random two-state ones.
        Verilator runs stay two-state
@@ -521,8 +525,8 @@ The make targets are these:
      - Every test that is not long, on each of its seeds, in each of its CI builds under both
        simulators
    * - ``make test-long``
-     - The long tests, the runs left out of ``make test`` by ``<test>_CI_BUILDS_<simulator>``, and
-       the top-level tests on their third seed (``cedar``)
+     - The long tests, the runs left out of ``make test`` by the ``CI_BUILDS`` and ``CI_SEEDS``
+       variables, and the top-level tests on their third seed (``cedar``)
    * - ``make test-NAME``
      - One test on its seeds
    * - ``make benches``
@@ -530,7 +534,8 @@ The make targets are these:
    * - ``make list-tests``
      - Lists the tests with their testbench, builds and seeds
 
-Tests with random stimulus run on a second seed (``birch``) in ``make test``. The tests that run for
+Tests with random stimulus run on a second seed (``birch``) in ``make test``, except for the
+Verilator runs that "Continuous integration" lists. The tests that run for
 millions of cycles (``lane_full_scale``, ``top_lock`` and ``top_sustained``) stay on ``amber`` in
 ``make test-long``.
 
@@ -543,16 +548,17 @@ does not build, a run that crashes or ends without its closing line, a coverage 
 registered, a mutant that survives and is not listed in ``dv/mutants/open.tsv``, and a proof that
 does not pass. It runs with an empty ``HOME``.
 
-``make test`` keeps every unit test in both builds under both simulators and every top-level test in
-both builds in the simulator. A few testbenches run for minutes under Verilator where the simulator
-takes seconds, and their Verilator runs are left to ``make test-long``:
+``make test`` runs every test that is not long in both builds in the simulator. Under Verilator it
+runs the unit tests in lite (the front end's in survey too), the acquisition engine's in the reduced
+build and the top-level tests in lite. The Verilator runs below are left to ``make test-long``, because
+continuous integration must stay within 180 minutes of processor time:
 
 .. list-table::
    :header-rows: 1
    :widths: 35 20 45
 
    * - Tests
-     - Verilator builds in ``make test-long``
+     - Verilator runs in ``make test-long``
      - Reason
    * - Acquisition engine (``acq_*``)
      - survey, lite
@@ -562,11 +568,18 @@ takes seconds, and their Verilator runs are left to ``make test-long``:
      - survey, lite
      - The testbench takes nine minutes of processor time to build, and each run takes a second. The
        engine's tests in the reduced build run the back end under Verilator
-   * - ``mgr_reacq_all``, ``mgr_reacq_capture``, ``mgr_reacq_share``, ``mgr_reacq_retry``
+   * - Every other unit test but the front end's
      - survey
-     - 85 to 180 s of processor time a run, 16 minutes in all. Their lite runs stay in ``make test``,
-       and the coverage of ``make test`` without the survey runs was computed from the last run's
-       counts as unchanged (every cover point hit, the same line and branch totals)
+     - The survey testbenches take 25 minutes of processor time to build (the code generator's 8.5)
+       and their runs 11. The lite build keeps every unit under Verilator and the simulator runs
+       survey. The front end keeps its survey runs, because its two-antenna complex input exists in
+       survey only
+   * - ``mgr_reacq_all``, ``mgr_reacq_share``, ``mgr_reacq_retry``
+     - lite on ``birch``
+     - 45 to 80 s a run. ``amber`` stays, and the simulator runs both seeds in both builds
+   * - ``codegen_fetch_sweep_w``, ``codegen_fetch_sweep_p``, ``codegen_fetch_period``
+     - lite on ``birch``
+     - 20 to 45 s a run. ``amber`` stays, and the simulator runs both seeds in both builds
    * - ``top_search_absent``, ``top_job_queue``
      - survey, lite
      - 300 to 510 s a run, most of it spent on a 10 ms snapshot capture
@@ -576,15 +589,46 @@ takes seconds, and their Verilator runs are left to ``make test-long``:
    * - ``top_raw``
      - survey, lite
      - 50 to 90 s a run, on two seeds
+   * - ``top_track``, ``top_reset``, ``top_random_init``, ``top_pps``, ``top_blanking``
+     - lite on ``birch``
+     - 70 to 125 s a run. ``amber`` stays, and the unit tests of the loop and lane, every unit's
+       reset test, the timing tests and the front end's blanking tests run under Verilator on both
+       seeds
    * - Every other top-level test
      - survey
-     - The survey top takes 21 minutes of processor time to build and its runs 12 minutes, a fifth of
-       the CI's processor time
+     - The survey top takes 21 minutes of processor time to build and its runs 12 minutes
 
-Under Verilator, ``make test`` keeps the top-level tests that have found faults that only Verilator
-showed (``top_track``, ``top_reset`` and ``top_random_init``) on both seeds, together with the short
-top-level tests, in lite. The run times in the table are wall seconds from a full run on a
-loaded 8-core machine.
+Every unit and every top-level test that ran under both simulators in ``make test`` before these cuts
+still does. The times of the rows for the survey unit tests and for the runs on ``birch`` are
+processor time from the run of ``.ci/run`` on commit 8310113 (see "Measured time"). Those of the
+acquisition engine's and the top-level tests in ``make test-long`` are wall seconds from an earlier
+full run on the loaded machine.
+
+The Verilator runs that ``make test`` keeps were checked for coverage the way ``make coverage`` does
+it. Their 192 coverage files from the run on commit 8310113 were merged with ``verilator_coverage``
+and read with ``dv/cov/report.py``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Verilator runs of ``make test``
+     - Lines
+     - Branches
+     - Cover points hit
+   * - Before the cuts, 322 runs
+     - 5,059 of 5,144 (98.3 %)
+     - 1,760 of 1,800 (97.8 %)
+     - 57 of 57
+   * - After the cuts, 192 runs
+     - 5,047 of 5,144 (98.1 %)
+     - 1,753 of 1,800 (97.4 %)
+     - 57 of 57
+
+The 12 lines that only the survey unit runs reached are the second antenna of the raw capture, the
+QMBOC taps of the lane replica, a wrap of the secondary index in the lane's NCO and the register
+file's tie-offs for a build without timing ports. The simulator still runs them in ``make test``, and
+Verilator in ``make test-long``.
 
 Every testbench build and every run writes its wall and processor seconds to ``time.txt`` beside its
 log and prints them on its closing line. The test targets add them up, and ``make ci`` prints the
@@ -622,6 +666,13 @@ The build keeps ``-O1``. ``--x-assign unique`` costs nothing at run time, becaus
 code draws no random values after the start, and ``--x-initial unique`` gives the random start.
 Verilator's ``--threads`` was not tried, because continuous integration already runs one job per
 core.
+
+Verilator joins the generated C++ into as many files as the build has jobs (``--output-groups``
+follows ``-j``), so each testbench compiles as two large files. The lite code-generator testbench,
+whose 65 MB of C++ make it the slowest unit build, was built twice side by side without ccache and
+with one compile job each, joined into two files (as in use) and into 16. The builds took 484 s and
+463 s of processor time on the loaded machine (load 17 to 29). A difference of 4 % is within the
+noise of such a machine, so the build keeps the default.
 
 Measured time
 -------------
@@ -663,10 +714,58 @@ passed in 3,607 s of wall time, on commit 8310113. The table gives its steps.
 ``make ci`` therefore took about 230 minutes of processor time, more than the 180 minutes that
 keep a 2-core machine within the 120 minutes of its limit. Processor time grows when the machine is
 oversubscribed, so part of this is load, but the figure was not measured on a machine of its own.
-After the run, the survey Verilator runs of ``mgr_reacq_all``, ``mgr_reacq_capture``,
-``mgr_reacq_share`` and ``mgr_reacq_retry`` (958 s of processor time in that run) moved to ``make
-test-long``, which leaves about 214 minutes by the run's own time files. That figure is computed,
-not measured, and it is still above 180 minutes.
+
+Since that run, the Verilator runs in the table of "Continuous integration" have moved to ``make
+test-long``. The table below gives the processor minutes of each step in that run, and the same
+run's figures for the run lists before and after the move. The last two columns are computed from
+the run's ``time.txt`` files for the builds and runs that each list holds, not measured. The 1.8
+minutes of ``make test`` outside the time files (make itself and the model scripts that write the
+acquisition plans and loop bounds, which keep no time file) and the steps other than ``make test`` are taken as they were
+measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 31 23 23 23
+
+   * - Step
+     - Measured, commit 8310113
+     - Before the move, from that run's files
+     - After the move, from that run's files
+   * - ``make test``, testbench builds
+     - 70.6 (63 builds)
+     - 70.6 (63 builds)
+     - 45.2 (51 builds)
+   * - ``make test``, runs
+     - 130.6 (737 runs)
+     - 114.7 (730 runs)
+     - 90.3 (600 runs)
+   * - ``make test``, outside the time files
+     - 1.8
+     - 1.8
+     - 1.8
+   * - ``make lint``, ``make coverage``, ``make elab``
+     - 0.4
+     - 0.4
+     - 0.4
+   * - ``make mutants``
+     - 8.5
+     - 8.5
+     - 8.5
+   * - ``make formal``
+     - 18.4
+     - 18.4
+     - 18.4
+   * - ``make ci``
+     - 230
+     - 214
+     - 165
+
+The "before" list is that of commit 9b65d54, whose survey Verilator runs of ``mgr_reacq_all``,
+``mgr_reacq_capture``, ``mgr_reacq_share`` and ``mgr_reacq_retry`` (958 s) had already moved. The
+move saves 25.4 minutes of Verilator builds, 11.3 minutes of survey unit runs under Verilator,
+8.4 minutes of top-level runs on ``birch`` and 4.6 minutes of unit runs on ``birch``. The 165
+minutes leave 15 minutes, about a tenth, for a more heavily loaded machine. A full ``.ci/run`` with the
+new lists has not been run here.
 
 Mutants
 -------
