@@ -767,6 +767,11 @@ move saves 25.4 minutes of Verilator builds, 11.3 minutes of survey unit runs un
 minutes leave 15 minutes, about a tenth, for a more heavily loaded machine. A full ``.ci/run`` with the
 new lists has not been run here.
 
+The Verilator runs that ``make test`` now keeps of the manager and code-generator tests, 28 runs in
+lite, were made with ``make -j2`` in a tree with these changes on the loaded machine (load 20 to 32).
+All passed, in 404 s of processor time against 426 s for the same runs in the run on commit 8310113.
+Their testbenches took 102 s (manager) and 471 s (code generator) to build, against 77 s and 513 s.
+
 Mutants
 -------
 
