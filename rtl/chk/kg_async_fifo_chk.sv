@@ -1,17 +1,19 @@
 // Asynchronous FIFO checker
 
 module kg_async_fifo_chk #(
-    parameter  int WIDTH   = 8,
-    parameter  int DEPTH   = 8,
-    localparam int LEVEL_W = $clog2(DEPTH) + 1
+    parameter  int WIDTH        = 8,
+    parameter  int DEPTH        = 8,
+    parameter  int RD_EDGES_MIN = 1,
+    parameter  int RD_EDGES_MAX = 1,
+    localparam int LEVEL_W      = $clog2(DEPTH) + 1
 ) (
     input logic               wr_clk,
     input logic               wr_rst_n,
     input logic               wr_busy,
     input logic               wr_full,
     input logic               wr_request,
+    input logic               wr_settled,
     input logic               wr_peer_acknowledge,
-    input logic               wr_peer_valid,
     input logic [LEVEL_W-1:0] wr_pointer,
     input logic [LEVEL_W-1:0] wr_gray,
     input logic               wr_valid,
@@ -22,9 +24,9 @@ module kg_async_fifo_chk #(
     input logic               rd_flush,
     input logic               rd_request,
     input logic               rd_flushing,
+    input logic               rd_settled,
+    input logic               rd_peer_request,
     input logic               rd_peer_acknowledge,
-    input logic               rd_peer_valid,
-    input logic               rd_peer_flushing,
     input logic               rd_pop,
     input logic [LEVEL_W-1:0] rd_level,
     input logic [LEVEL_W-1:0] rd_pointer,
@@ -46,25 +48,29 @@ module kg_async_fifo_chk #(
   a_rd_flush_zero :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_rst_n && rd_busy |=> rd_pointer == '0);
 
-  // Hold a request until it is acknowledged, through a reset too
+  // Hold a request until it is acknowledged after the settling time
   a_wr_request_held :
-  assert property (@(posedge wr_clk) wr_request && !(wr_rst_n && wr_peer_valid && wr_peer_acknowledge) |=> wr_request);
+  assert property (@(posedge wr_clk) wr_request && !(wr_settled && wr_peer_acknowledge) |=> wr_request);
 
   a_rd_request_held :
-  assert property (@(posedge rd_clk) rd_request && !(rd_rst_n && rd_peer_valid && rd_peer_acknowledge) |=> rd_request);
+  assert property (@(posedge rd_clk) rd_request && !(rd_settled && rd_peer_acknowledge) |=> rd_request);
+
+  a_wr_reset_request :
+  assert property (@(posedge wr_clk) !wr_rst_n |=> wr_request && !wr_settled);
+
+  a_rd_reset_request :
+  assert property (@(posedge rd_clk) !rd_rst_n |=> rd_request && !rd_settled);
 
   a_rd_flush_request :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_flush |=> rd_flushing);
 
-  // Raise a request only with the last acknowledgment seen low
+  // Raise a request only in reset, or with the last acknowledgment seen low outside a write flush
   a_wr_request_fresh :
-  assert property (@(posedge wr_clk) !wr_request ##1 wr_request |-> $past(
-      wr_peer_valid && !wr_peer_acknowledge
-  ));
+  assert property (@(posedge wr_clk) !wr_request ##1 wr_request |-> $past(!wr_rst_n));
 
   a_rd_request_fresh :
   assert property (@(posedge rd_clk) !rd_request ##1 rd_request |-> $past(
-      rd_peer_valid && !rd_peer_acknowledge
+      !rd_rst_n || (!rd_peer_acknowledge && !rd_peer_request)
   ));
 
   // Never write a full FIFO or pop an empty one
@@ -121,12 +127,31 @@ module kg_async_fifo_chk #(
   end
 
   always_ff @(posedge rd_clk) begin
-    if (!rd_rst_n || rd_flushing || rd_peer_flushing) rd_oldest <= wr_flushes;
+    if (!rd_rst_n || rd_flushing || rd_peer_request) rd_oldest <= wr_flushes;
   end
 
   a_fresh_read :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
       rd_read |-> copy_flushes[read_count[LEVEL_W-2:0]] >= rd_oldest);
+
+  // Keep the clock ratio that the settling times assume while the write side is busy
+  // The read edges are counted in the read domain and their count is looked at on each write edge.
+  // A reset clears the busy mark, since the bench may start these registers from random values.
+  int unsigned rd_edges;
+  int unsigned wr_edge_mark;
+  logic        wr_period_busy;
+
+  always_ff @(posedge rd_clk) rd_edges <= rd_edges + 1;
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_rst_n && wr_period_busy) begin
+      a_clock_ratio :
+      assert (rd_edges - wr_edge_mark >= RD_EDGES_MIN && rd_edges - wr_edge_mark <= RD_EDGES_MAX)
+      else $error("%0d read clock edges in one write clock period", rd_edges - wr_edge_mark);
+    end
+    wr_edge_mark   <= rd_edges;
+    wr_period_busy <= wr_rst_n && wr_busy;
+  end
 
   c_flush_done :
   cover property (@(posedge rd_clk) disable iff (!rd_rst_n) $fell(rd_busy));

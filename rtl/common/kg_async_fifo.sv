@@ -1,10 +1,16 @@
 // Asynchronous FIFO with flush handshake
 
 module kg_async_fifo #(
-    parameter  int WIDTH   = 8,
-    parameter  int DEPTH   = 8,
-    localparam int ADDR_W  = $clog2(DEPTH),
-    localparam int LEVEL_W = ADDR_W + 1
+    parameter  int WIDTH        = 8,
+    parameter  int DEPTH        = 8,
+    parameter  int RD_EDGES_MIN = 1,
+    parameter  int RD_EDGES_MAX = 1,
+    localparam int ADDR_W       = $clog2(DEPTH),
+    localparam int LEVEL_W      = ADDR_W + 1,
+    localparam int WR_SETTLE    = RD_EDGES_MIN > 1 ? 3 : 4,
+    localparam int RD_SETTLE    = 2 * RD_EDGES_MAX + 2,
+    localparam int WR_SETTLE_W  = $clog2(WR_SETTLE + 1),
+    localparam int RD_SETTLE_W  = $clog2(RD_SETTLE + 1)
 ) (
     input  logic               wr_clk,
     input  logic               wr_rst_n,
@@ -36,106 +42,79 @@ module kg_async_fifo #(
     return value;
   endfunction
 
-  logic     [WIDTH-1:0] storage             [DEPTH];
+  logic     [      WIDTH-1:0] storage             [DEPTH];
 
   // Write side state
-  logic                 wr_busy;
-  pointer_t             wr_pointer;
-  pointer_t             wr_gray;
-  pointer_t             wr_rd_gray;
-  logic                 wr_pending;
-  logic                 wr_request;
-  logic                 wr_flushing;
-  logic                 wr_acknowledge;
-  logic                 wr_pending_next;
-  logic                 wr_request_next;
-  logic                 wr_peer_request;
-  logic                 wr_peer_flushing;
-  logic                 wr_peer_acknowledge;
-  logic                 wr_peer_valid;
-  logic                 wr_full;
-  logic                 wr_overflow_toggle;
+  logic                       wr_busy;
+  pointer_t                   wr_pointer;
+  pointer_t                   wr_gray;
+  pointer_t                   wr_rd_gray;
+  logic                       wr_request;
+  logic     [WR_SETTLE_W-1:0] wr_settle_count;
+  logic                       wr_settled;
+  logic                       wr_peer_request;
+  logic                       wr_peer_flushing;
+  logic                       wr_peer_acknowledge;
+  logic                       wr_full;
+  logic                       wr_overflow_toggle;
 
   // Read side state
-  pointer_t             rd_pointer;
-  pointer_t             rd_gray;
-  pointer_t             rd_wr_gray;
-  pointer_t             rd_wr_pointer;
-  logic                 rd_pending;
-  logic                 rd_request;
-  logic                 rd_flushing;
-  logic                 rd_acknowledge;
-  logic                 rd_pending_next;
-  logic                 rd_request_next;
-  logic                 rd_peer_request;
-  logic                 rd_peer_flushing;
-  logic                 rd_peer_acknowledge;
-  logic                 rd_peer_valid;
-  logic                 rd_empty;
-  logic                 rd_toggle_sync;
-  logic     [      1:0] rd_toggle_delay;
+  pointer_t                   rd_pointer;
+  pointer_t                   rd_gray;
+  pointer_t                   rd_wr_gray;
+  pointer_t                   rd_wr_pointer;
+  logic                       rd_pending;
+  logic                       rd_request;
+  logic                       rd_flushing;
+  logic                       rd_pending_next;
+  logic                       rd_request_next;
+  logic     [RD_SETTLE_W-1:0] rd_settle_count;
+  logic                       rd_settled;
+  logic                       rd_peer_request;
+  logic                       rd_peer_acknowledge;
+  logic                       rd_empty;
+  logic                       rd_toggle_sync;
+  logic     [            1:0] rd_toggle_delay;
 
   // Cross pointers and handshake
-  // The last bit of each synchronizer is a constant one, which marks the other bits as the peer's
-  // real values once a reset has cleared the synchronizer.
+  // Each side acknowledges by sending back the peer's request as its synchronizer shows it.
   kg_sync_2ff #(
-      .WIDTH      (LEVEL_W + 4),
+      .WIDTH      (LEVEL_W + 3),
       .RESET_VALUE('0)
   ) u_sync_to_write (
       .clk  (wr_clk),
       .rst_n(wr_rst_n),
-      .d    ({rd_gray, rd_request, rd_flushing, rd_acknowledge, 1'b1}),
-      .q    ({wr_rd_gray, wr_peer_request, wr_peer_flushing, wr_peer_acknowledge, wr_peer_valid})
+      .d    ({rd_gray, rd_flushing, rd_request, rd_peer_request}),
+      .q    ({wr_rd_gray, wr_peer_flushing, wr_peer_request, wr_peer_acknowledge})
   );
 
   kg_sync_2ff #(
-      .WIDTH      (LEVEL_W + 5),
+      .WIDTH      (LEVEL_W + 3),
       .RESET_VALUE('0)
   ) u_sync_to_read (
-      .clk(rd_clk),
+      .clk  (rd_clk),
       .rst_n(rd_rst_n),
-      .d({wr_gray, wr_request, wr_flushing, wr_acknowledge, wr_overflow_toggle, 1'b1}),
-      .q({
-        rd_wr_gray,
-        rd_peer_request,
-        rd_peer_flushing,
-        rd_peer_acknowledge,
-        rd_toggle_sync,
-        rd_peer_valid
-      })
+      .d    ({wr_gray, wr_request, wr_peer_request, wr_overflow_toggle}),
+      .q    ({rd_wr_gray, rd_peer_request, rd_peer_acknowledge, rd_toggle_sync})
   );
 
   // Write side
-  assign wr_busy = wr_flushing | wr_acknowledge | wr_peer_flushing | wr_peer_acknowledge;
-  assign wr_full = wr_gray == {~wr_rd_gray[LEVEL_W-1-:2], wr_rd_gray[LEVEL_W-3:0]};
+  assign wr_busy    = wr_request | wr_peer_flushing | wr_peer_acknowledge;
+  assign wr_full    = wr_gray == {~wr_rd_gray[LEVEL_W-1-:2], wr_rd_gray[LEVEL_W-3:0]};
+  assign wr_settled = wr_settle_count == WR_SETTLE_W'(WR_SETTLE);
 
-  // Raise a request once the last acknowledgment is seen low
-  always_comb begin
-    wr_pending_next = wr_pending | !wr_rst_n;
-    wr_request_next = wr_request;
-    if (wr_request) begin
-      wr_pending_next = 1'b0;
-      if (wr_peer_valid && wr_peer_acknowledge && wr_rst_n) wr_request_next = 1'b0;
-    end else if (wr_pending_next && wr_peer_valid && !wr_peer_acknowledge) begin
-      wr_pending_next = 1'b0;
-      wr_request_next = 1'b1;
-    end
-  end
-
-  // Hold the request and acknowledgment through a reset
-  // A one-sided reset must leave the handshake where it was, so that the peer never sees a request
-  // or an acknowledgment drop out of turn. A request raised before the reset answers for it too,
-  // because the peer stays busy while it sees the request.
+  // Request a flush from reset until the read side answers
+  // An acknowledgment is taken only once the side has settled, because until then the read side may
+  // still echo a request from before the reset. WR_SETTLE covers two read clock edges and both
+  // synchronizers.
   always_ff @(posedge wr_clk) begin
     if (!wr_rst_n) begin
-      wr_pending  <= 1'b1;
-      wr_flushing <= 1'b1;
+      wr_request      <= 1'b1;
+      wr_settle_count <= '0;
     end else begin
-      wr_pending  <= wr_pending_next;
-      wr_flushing <= wr_pending_next | wr_request_next;
+      if (wr_settled && wr_peer_acknowledge) wr_request <= 1'b0;
+      if (!wr_settled) wr_settle_count <= wr_settle_count + 1'b1;
     end
-    wr_request <= wr_request_next;
-    if (wr_peer_valid) wr_acknowledge <= wr_peer_request;
   end
 
   always_ff @(posedge wr_clk) begin
@@ -161,36 +140,45 @@ module kg_async_fifo #(
   end
 
   // Read side
-  assign rd_busy       = rd_flushing | rd_acknowledge | rd_peer_flushing | rd_peer_acknowledge;
+  assign rd_busy       = rd_flushing | rd_peer_request | rd_peer_acknowledge;
   assign rd_wr_pointer = to_binary(rd_wr_gray);
   assign rd_empty      = rd_busy || (rd_wr_gray == rd_gray);
   assign rd_level      = rd_busy ? '0 : rd_wr_pointer - rd_pointer;
   assign rd_data       = storage[rd_pointer[ADDR_W-1:0]];
-  assign rd_peer_flush = rd_peer_flushing;
+  assign rd_peer_flush = rd_peer_request;
+  assign rd_settled    = rd_settle_count == RD_SETTLE_W'(RD_SETTLE);
 
   // Merge a flush into a raised request, which is then held through the flush
+  // A later flush waits until the acknowledgment is seen low outside a write-side flush. A write
+  // reset clears the acknowledgment for a few cycles while the old request may still be echoed after
+  // it, and the write request covers that gap.
   always_comb begin
-    rd_pending_next = rd_pending | rd_flush | !rd_rst_n;
+    rd_pending_next = rd_pending | rd_flush;
     rd_request_next = rd_request;
     if (rd_request) begin
       rd_pending_next = 1'b0;
-      if (rd_peer_valid && rd_peer_acknowledge && rd_rst_n && !rd_flush) rd_request_next = 1'b0;
-    end else if (rd_pending_next && rd_peer_valid && !rd_peer_acknowledge) begin
+      if (rd_settled && rd_peer_acknowledge && !rd_flush) rd_request_next = 1'b0;
+    end else if (rd_pending_next && !rd_peer_acknowledge && !rd_peer_request) begin
       rd_pending_next = 1'b0;
       rd_request_next = 1'b1;
     end
   end
 
+  // Request a flush from reset, and settle before taking an acknowledgment
+  // RD_SETTLE covers two write clock periods and both synchronizers, the longest that the write side
+  // can go on echoing a request from before the reset.
   always_ff @(posedge rd_clk) begin
     if (!rd_rst_n) begin
-      rd_pending  <= 1'b1;
-      rd_flushing <= 1'b1;
+      rd_pending      <= 1'b0;
+      rd_request      <= 1'b1;
+      rd_flushing     <= 1'b1;
+      rd_settle_count <= '0;
     end else begin
       rd_pending  <= rd_pending_next;
+      rd_request  <= rd_request_next;
       rd_flushing <= rd_pending_next | rd_request_next;
+      if (!rd_settled) rd_settle_count <= rd_settle_count + 1'b1;
     end
-    rd_request <= rd_request_next;
-    if (rd_peer_valid) rd_acknowledge <= rd_peer_request;
   end
 
   always_ff @(posedge rd_clk) begin

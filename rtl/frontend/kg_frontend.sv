@@ -88,9 +88,12 @@ module kg_frontend
     return code[1] ? -value : value;
   endfunction
 
+  // Allow a quarter of a sample period of jitter on either side of the locked ratio
   kg_async_fifo #(
-      .WIDTH(RAW_SAMPLE_W),
-      .DEPTH(FIFO_DEPTH)
+      .WIDTH       (RAW_SAMPLE_W),
+      .DEPTH       (FIFO_DEPTH),
+      .RD_EDGES_MIN(CYCLES_PER_SAMPLE - CYCLES_PER_SAMPLE / 4),
+      .RD_EDGES_MAX(CYCLES_PER_SAMPLE + CYCLES_PER_SAMPLE / 4)
   ) u_fifo (
       .wr_clk       (ant_clk),
       .wr_rst_n     (ant_rst_n),
