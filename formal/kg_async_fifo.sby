@@ -20,8 +20,8 @@ flush_free: abc bmc3
 [script]
 depth4: read_slang -G DEPTH=4 -G WIDTH=1 kg_sync_2ff.sv kg_async_fifo.sv kg_async_fifo_formal.sv --top kg_async_fifo_formal
 depth4: prep -top kg_async_fifo_formal
-flush: read_slang -G DEPTH=4 -G FRESH_FLUSH=1 kg_sync_2ff.sv kg_async_fifo.sv kg_async_fifo_flush_formal.sv --top kg_async_fifo_flush_formal
-flush_free: read_slang -G DEPTH=4 -G FRESH_FLUSH=0 kg_sync_2ff.sv kg_async_fifo.sv kg_async_fifo_flush_formal.sv --top kg_async_fifo_flush_formal
+flush: read_slang -G DEPTH=4 -G FRESH_FLUSH=1 -G RD_EDGES_MIN=1 -G RD_EDGES_MAX=2 kg_sync_2ff.sv kg_async_fifo.sv kg_async_fifo_flush_formal.sv --top kg_async_fifo_flush_formal
+flush_free: read_slang -G DEPTH=4 -G FRESH_FLUSH=0 -G RD_EDGES_MIN=1 -G RD_EDGES_MAX=2 kg_sync_2ff.sv kg_async_fifo.sv kg_async_fifo_flush_formal.sv --top kg_async_fifo_flush_formal
 flush: prep -top kg_async_fifo_flush_formal
 flush_free: prep -top kg_async_fifo_flush_formal
 

@@ -3,9 +3,12 @@
 module kg_async_fifo_flush_formal #(
     parameter int DEPTH = 4,
     parameter bit FRESH_FLUSH = 1'b1,
+    parameter int RD_EDGES_MIN = 1,
+    parameter int RD_EDGES_MAX = 2,
     localparam int ADDR_W = $clog2(DEPTH),
     localparam int LEVEL_W = ADDR_W + 1,
-    localparam int COUNT_W = LEVEL_W + 1
+    localparam int COUNT_W = LEVEL_W + 1,
+    localparam int EDGES_W = $clog2(RD_EDGES_MAX + 2)
 ) (
     input logic wr_clk,
     input logic wr_rst_n,
@@ -37,10 +40,16 @@ module kg_async_fifo_flush_formal #(
   logic               watch_flushed = 1'b0;
   logic               watch_old = 1'b0;
   logic               watch_read = 1'b0;
+  logic [        1:0] wr_periods = '0;
+  logic [        1:0] rd_period = '0;
+  logic [EDGES_W-1:0] rd_edges = '0;
+  logic               wr_short = 1'b0;
 
   kg_async_fifo #(
-      .WIDTH(1),
-      .DEPTH(DEPTH)
+      .WIDTH       (1),
+      .DEPTH       (DEPTH),
+      .RD_EDGES_MIN(RD_EDGES_MIN),
+      .RD_EDGES_MAX(RD_EDGES_MAX)
   ) u_fifo (
       .wr_clk       (wr_clk),
       .wr_rst_n     (wr_rst_n),
@@ -56,6 +65,28 @@ module kg_async_fifo_flush_formal #(
       .rd_peer_flush(rd_peer_flush),
       .rd_overflow  (rd_overflow)
   );
+
+  // Keep RD_EDGES_MIN to RD_EDGES_MAX read clock edges in every write clock period
+  // A read edge in the step of a write edge belongs to the period that ends there. The
+  // minimum is checked without such an edge, which only narrows the clocks allowed.
+  always_ff @(posedge wr_clk) begin
+    wr_periods <= wr_periods + 1'b1;
+    wr_short   <= rd_period != wr_periods || rd_edges < EDGES_W'(RD_EDGES_MIN);
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (rd_period != wr_periods) begin
+      rd_period <= wr_periods;
+      rd_edges  <= EDGES_W'(1);
+    end else if (rd_edges <= EDGES_W'(RD_EDGES_MAX)) begin
+      rd_edges <= rd_edges + 1'b1;
+    end
+  end
+
+  always_comb begin
+    assume (!wr_short);
+    assume (rd_edges <= EDGES_W'(RD_EDGES_MAX));
+  end
 
   // Hold both resets until each side has seen an edge, then reset or flush either side
   always_ff @(posedge wr_clk) wr_started <= 1'b1;
@@ -122,7 +153,7 @@ module kg_async_fifo_flush_formal #(
       watch_old  <= 1'b0;
       watch_read <= 1'b0;
     end else begin
-      if (watch_flushed && (!rd_rst_n || u_fifo.rd_flushing || u_fifo.rd_peer_flushing)) begin
+      if (watch_flushed && (!rd_rst_n || u_fifo.rd_flushing || u_fifo.rd_peer_request)) begin
         watch_old <= 1'b1;
       end
       if (read && rd_data) watch_read <= 1'b1;
