@@ -12,7 +12,9 @@ Clocks and resets
 The block has one core clock and one sample clock per antenna. The core clock runs at 327.36 MHz,
 which is 8 times the survey sample rate of 40.92 Msps and 20 times the lite sample rate of
 16.368 Msps. The sample clocks must come from the same reference as the core clock, so they are
-frequency-locked with unknown phase. You must state this in the integration.
+frequency-locked with unknown phase. You must state this in the integration. The flush handshake of
+each sample FIFO relies on it: while a flush is in progress, every sample clock period must hold 6 to
+10 core clock edges in survey and 15 to 25 in lite.
 
 Each clock domain has its own active-low reset, already synchronized to its clock. The resets act as
 follows.

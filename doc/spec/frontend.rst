@@ -62,9 +62,21 @@ core cycles. A sample that arrives while the FIFO is full is dropped and
 counted in ``overflow_count``. The FIFO output codes are the raw samples of
 the raw tap.
 
-The FIFO is the common wrapper ``kg_async_fifo``, with parameters ``WIDTH``
-and ``DEPTH`` (a power of two, at least 4). Its flush handshake is described
-under Resets.
+The FIFO is the common wrapper ``kg_async_fifo``. Its flush handshake is
+described under Resets.
+
+==================  ============================================================
+Parameter           Meaning
+==================  ============================================================
+``WIDTH``           Data bits
+``DEPTH``           Entries, a power of two, at least 4
+``RD_EDGES_MIN``    Fewest rising edges of ``rd_clk`` in one ``wr_clk`` period
+``RD_EDGES_MAX``    Most rising edges of ``rd_clk`` in one ``wr_clk`` period
+==================  ============================================================
+
+``kg_frontend`` sets the edge counts to ``CYCLES_PER_SAMPLE`` minus and plus a
+quarter of it (6 and 10 in survey, 15 and 25 in lite), which leaves room for a
+quarter of a sample period of jitter on the locked sample clock.
 
 =================  =========  =================================================
 Port               Direction  Meaning
@@ -81,8 +93,8 @@ Port               Direction  Meaning
 ``rd_data``        out        Head of the FIFO
 ``rd_level``       out        Entries seen by the read side, zero while busy
 ``rd_busy``        out        The read side is in a flush handshake
-``rd_peer_flush``  out        The write side's flush, pending or requested, as
-                              seen by the read side
+``rd_peer_flush``  out        The write side's flush request, as seen by the
+                              read side
 ``rd_overflow``    out        One-cycle pulse on the read clock per sample
                               dropped at a full FIFO
 =================  =========  =================================================
@@ -149,24 +161,45 @@ Resets
 
 Each domain has its own synchronous reset. A reset of one side of a FIFO, or a
 read-side flush, raises a flush request on that side. The other side, once it
-sees the request through its synchronizers, sets its own pointer to zero and
-answers with an acknowledgment. The request drops when the acknowledgment is
-seen, and the acknowledgment drops when the request is seen to drop. While a
-side has a flush pending or requested, or sees one from the other side, or
-while an acknowledgment is up in either direction as seen from that side, the
-side holds its pointer at zero and neither writes nor reads. Samples that
-arrive during the handshake are discarded and are not counted as overflows.
+sees the request through its synchronizer, sets its own pointer to zero and
+acknowledges by sending the request back as its synchronizer shows it. The
+request drops when the acknowledgment is seen, and the handshake ends when the
+acknowledgment is seen low. While a side has a flush pending or requested,
+sees a request from the other side, or sees its own request acknowledged, it
+holds its pointer at zero and neither writes nor reads. Samples that arrive
+during the handshake are discarded and are not counted as overflows.
 
-A new request is raised only once the acknowledgment of the previous handshake
-is seen low. A reset or flush that comes while that acknowledgment is still up
-stays pending until then, so an old acknowledgment never answers a new
-request. A reset leaves the request and the acknowledgment as they were, so the
-handshake in flight is never cut short. A request that is already up when a
-reset or flush comes stays up and covers it, because the other side stays busy
-while it sees the request. Because the request is a register that stays up
-until it is acknowledged, even a one-cycle reset completes the whole
-handshake, in whatever cycle it comes. At power-up, both resets must be held
-until each side has seen at least one clock edge.
+A reset clears every handshake register and synchronizer of its side and sets
+the side's request, so even a one-cycle reset completes a whole handshake, in
+whatever cycle it comes. The side then settles before it takes an
+acknowledgment, because until then the other side may still echo a request
+from before the reset. The settling time counts the side's own clock cycles
+from the last cycle of the reset:
+
+=============  ==========================================================
+Side           Settling time
+=============  ==========================================================
+Write          3 cycles, or 4 when ``RD_EDGES_MIN`` is 1
+Read           ``2 * RD_EDGES_MAX + 2`` cycles (22 in survey, 52 in lite)
+=============  ==========================================================
+
+Each time covers the two stages of the other side's synchronizer and the two
+of its own, so an acknowledgment taken after it comes from a sample of the
+request taken after the reset. The times hold only while ``rd_clk`` rises
+between ``RD_EDGES_MIN`` and ``RD_EDGES_MAX`` times in every ``wr_clk`` period
+of a handshake. The sample clocks are frequency-locked to the core clock, so
+this holds, and ``kg_async_fifo_chk`` asserts it (``a_clock_ratio``) in every
+write period that starts while the write side is busy. A sample clock may stop
+while its FIFO is idle.
+
+A read-side flush that comes while the request is up is merged into it, and
+the request is held while ``rd_flush`` stays high. A flush that comes after the
+request has dropped stays pending until the acknowledgment is seen low while
+no write request is seen. A write reset clears the acknowledgment for a few
+cycles, and its synchronizer may then still echo the old request, so a low
+acknowledgment seen beside a write request does not end the old handshake. This
+way an old acknowledgment never answers a new request. At power-up, both resets
+must be held until each side has seen at least one clock edge.
 
 With the clocks at their nominal ratio, the write side accepts samples again
 within 10 sample-clock cycles after the reset of either side is released, or
