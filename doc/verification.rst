@@ -426,7 +426,7 @@ Invariants and corner cases
    * - A blanking threshold written inside a sample
      - ``fe_blank_runtime``
    * - A one-cycle reset of either side of a sample FIFO in the last cycles of a flush handshake
-     - ``fe_reset_tail``, ``kg_async_fifo_flush_free``
+     - ``fe_reset_tail``, ``kg_async_fifo_flush_free`` (the power-up handshake only)
    * - A push into a full job queue
      - ``mgr_job_refuse``, ``top_job_queue``
    * - A code epoch on the measurement sample
@@ -721,14 +721,17 @@ The rows that needed new checks, and the rows that are not killed, are these:
        runs four-state in the simulator (``loop_stream_FOUR_STATE``) and fails any record with an
        unknown bit. It catches the row in lite only, because in survey the extra write falls outside
        the record
-   * - M42
+   * - M43
      - ``fe_reset_tail``
-     - Added by hand with the FIFO's flush fix rather than drawn. The read side raises a flush
-       request without waiting for the last acknowledgment to be seen low, which is the fault the
-       fix removed. Samples from two streams come out together after a core reset in the tail of
-       a handshake, and ``a_rd_request_fresh`` fires
+     - Added by hand with the FIFO's reset-clean handshake rather than drawn, in place of M42. A
+       read-side flush raises its request without waiting for the last acknowledgment to be seen
+       low. An antenna 0 reset in the tail of a core reset's handshake, or of an earlier antenna 0
+       flush, flushes antenna 1's core side in the tail of its handshake, and ``a_rd_request_fresh``
+       fires in survey. No stale sample reaches the slot bus in that test,
+       because the write side stays busy while it sees the read side's flush
 
-Row M16 left the table because the reworked channel manager no longer has its line. Rows M31 to M36
+Row M16 left the table because the reworked channel manager no longer has its line, and row M42
+because the reset-clean FIFO handshake no longer has its line. Rows M31 to M36
 were drawn for the acquisition engine and the secondary-code synchronizer, and rows M37 to M40 for the
 timing unit, the dump records and the run-time blanking threshold. The runner counts a mutant as
 killed when a run prints an error line or a closing count with a failure, or when the watchdog fires.
@@ -793,21 +796,22 @@ other than the followed one the other value.
        read in its place with its data (``a_watch_order``), with pointer and storage invariants that
        help the prover
      - unbounded (PDR)
-     - pass, 76 s
+     - pass, 95 s
    * - ``kg_async_fifo_flush``
-     - ``kg_async_fifo``, 1 bit wide, depth 4, two free clocks, resets of both sides, read flushes,
-       each started out of a handshake
+     - ``kg_async_fifo``, 1 bit wide, depth 4, two clocks with one or two read edges in every write
+       period, resets of both sides, read flushes, each started out of a handshake
      - A followed write is read only in its place (``a_watch_place``), once (``a_watch_once``), never
        after a flush that follows it on both sides (``a_watch_not_old``), and is there when its place
        is read before such a flush (``a_watch_present``). The read side is never ahead of the write
        side (``a_read_behind``)
      - 32 steps (BMC)
-     - pass, 329 s
+     - pass, 21 s
    * - ``kg_async_fifo_flush_free``
      - as above, with resets and flushes started in any cycle
      - as above
      - 32 steps (BMC)
-     - pass, 158 s and 188 s in two runs (failed at step 25 before the fix described below)
+     - pass, 39 s (the first version of this design failed at step 36 of a deeper run, as described
+       below)
    * - ``kg_rr_pick_width3``, ``_width5``, ``_width8``
      - ``kg_codegen_rr_pick`` with the code generator's pointer rule, 3, 5 and 8 requesters
      - A held request waits fewer than WIDTH cycles of an open port (``a_wait_bound``), and only a
@@ -938,48 +942,69 @@ to reach, such as both lane queues and both batches full while an earlier batch 
 therefore left to ``a_dump_order`` in simulation.
 
 The flush proofs of the asynchronous FIFO let both resets and the read-side flush go up and down at
-any time after the first reset, with two free clocks. The request and acknowledgment registers and
-the synchronizers start from any value, so the proofs also cover a power-up from an unknown
-handshake. The harness follows one write, marked as the only one in the stream, and counts writes
-and reads since each side last left a handshake. The write is old once the write side has been in a
-handshake after it and the read side has then seen a flush of either side, pending or requested, and
-an old write must never be read. A read side that has not yet seen the new flush may still read the
-stream. PDR had not finished the proof after 400 s, with pointer and storage invariants added to
-help it, so it is bounded at 32 steps of the two clocks together, which is about 16 cycles of the
-faster clock. That depth holds one whole handshake with writes and reads around it, and the earlier
-design's failure at step 25 shows that it reaches a flush in the tail of a handshake. The depth is
-not shown to reach every state of the harness, and the fixed handshake takes a few cycles longer.
-A copy of the free task set to depth 38 and run by the prover alone also passed, in 395 s, but the
-committed task stays at 32 steps to keep ``make formal`` short. ``kg_async_fifo_flush`` adds the rule that a flush
-or reset starts only while its side is out of a handshake, and ``kg_async_fifo_flush_free`` drops
-it, so a reset or flush may start in any cycle. The free proof is the one that covers the fault
-below, and the rule-bound one is kept for the plain case. The three times in the table come from
-runs of the three tasks by the prover alone, with the commands of ``formal/run.sh``, two at a time
-on the loaded machine.
+any time after the first reset. The two clocks are free within the relation that the FIFO's settling
+times rely on. The harness counts the read clock edges in every write clock period and assumes one or
+two of them (``RD_EDGES_MIN`` = 1, ``RD_EDGES_MAX`` = 2), so the write side settles for 4 cycles and
+the read side for 6. A read edge in the step of a write edge counts in the period that ends there,
+and the minimum is checked without such an edge, which only narrows the clocks allowed. Every
+handshake register is reset, and the harness holds both resets until each clock has risen, so the
+proofs start from the first reset of each side. The harness follows one write, marked as the only
+one in the stream, and counts writes and reads since each side last left a handshake. The write is
+old once the write side has been in a handshake after it and the read side has then seen a flush of
+either side, and an old write must never be read. A read side that has not yet seen the new flush
+may still read the stream. ``kg_async_fifo_flush`` adds the rule that a flush or reset starts only
+while its side is out of a handshake, and ``kg_async_fifo_flush_free`` drops it, so a reset or
+flush may start in any cycle.
 
-The free proof failed at step 25 on the earlier design. In its trace the read side raises a
-one-cycle flush while it still sees the write side's acknowledgment of the handshake before. It took
-that acknowledgment as the answer to the new request and dropped the request on its next cycle,
-before the write side had seen it, then left the handshake and read a word written before its
-flush. The fix has two parts. A side raises a new request only once it sees the last acknowledgment
-low, and a flush or reset that comes earlier stays pending. A reset no longer clears the request or
-the acknowledgment, so a one-sided reset never drops them out of turn. Each synchronizer carries a
-constant one beside the handshake bits, and a side acts on the peer's bits only once that one has
-come through after a reset. A first attempt that only added the pending rule, with the request and
-the synchronizers cleared by reset, failed the free proof at step 27. In that trace a write-side
-reset dropped a request that was still on its way, and the acknowledgment of the old request then
-answered the new one. This is why the request must survive the reset. The free proof passes on the
-fixed design, and ``fe_reset_tail`` failed on the earlier design under the simulator, in both
-builds on ``amber``, and passes on the fixed one in both builds under both simulators on ``amber``
-and ``birch``. On the fixed design the first sample after a reset in such a tail was at most 9
-sample cycles late for antenna 0 and 11 for antenna 1 in that test, against the bound of 12. ``a_fresh_read`` checks in simulation that no
-word older than the last flush seen by the read side is read, and ``a_wr_request_fresh`` and
-``a_rd_request_fresh`` that a request is raised only with the last acknowledgment seen low.
+Both flush proofs are bounded at 32 steps of the two clocks together. This depth is shallow for
+this design, because the settling times and the first reset of both sides take most of it. In probe
+runs of the free task the followed write was first read at step 23, and no read of a write that had
+become old was reached within 37 steps. The committed proofs therefore cover the power-up handshake
+with resets and flushes of either side in any of its cycles, its tail included, and the first writes
+and reads after it, but do not exercise ``a_watch_not_old``. An unbounded run of the free task by
+PDR, with the same script in prove mode, was stopped after 25 minutes of wall time (790 s of prover
+time, frame 54) on the loaded machine. By then it had proved ``a_watch_not_old``,
+``a_read_pointer``, ``a_write_pointer`` and the four ``a_marked_slot`` invariants, and had not
+decided ``a_read_behind``, ``a_watch_once``, ``a_watch_place`` and ``a_watch_present``. That run is
+too long for ``make formal`` and leaves four properties open, so the committed mode stays BMC. For
+those four, resets and flushes in the tail of a later handshake are covered by simulation only
+(``fe_reset_tail`` with ``a_copy_order`` and ``a_fresh_read``). The times in the table come from
+runs of the three tasks, one at a time, with the commands of ``formal/run.sh`` on the loaded
+machine, beside the unbounded run.
 
-Because the request and acknowledgment registers hold their value through a reset, a four-state
-simulation that starts them unknown does not resolve them. The front-end and top-level benches start
-the front end from random values (``fe_RANDOM_INIT`` and ``top_RANDOM_INIT``), and the proofs cover
-every starting value.
+A probe run of the free task to 70 steps failed ``a_read_behind`` at step 36 on the first version of
+the reset-clean design. In its trace a one-cycle write reset cleared the write side's synchronizer,
+so the read side, in the tail of its own handshake, saw its acknowledgment drop for a few cycles
+while the write side still echoed the old request afterwards. The read side took that low as the end
+of its handshake, raised a new flush, took the old echo as its answer and read a word from before the
+flush. A read flush now also waits until no write request is seen, which is up for the whole gap.
+The same probe on the fixed design passed every step up to 37, in 203 s, and was then stopped.
+
+The design before this one held the request and acknowledgment through a reset so that no
+one-sided reset dropped them out of turn, and a four-state start therefore never resolved them
+(four-state ``top_smoke`` failed on it in lite on ``amber``, with the sample counter never
+advancing). Each side now resets its request high, its synchronizers low and its settling count to
+zero. A side takes an acknowledgment only once it
+has settled, because until then the other side may still echo a request from before the reset, and
+a read flush raises its request only with the last acknowledgment seen low, as before.
+``top_smoke`` passes four-state in both builds (``top_smoke_FOUR_STATE=1``, seed ``amber``). In a
+second pair of these runs, with ``kg_top_outputs_chk`` added to the bench and bound to each top,
+every control output was known on every cycle out of reset (48,740 cycles in survey and 14,655 in
+lite). ``fe_reset_tail`` passes in
+both builds under both simulators on ``amber`` and ``birch``, with the first sample after a reset in
+the tail of a handshake at most 6 sample cycles late for antenna 0 and 7 for antenna 1, against the
+bound of 12. ``a_fresh_read`` checks in simulation that no word older than the last flush seen by
+the read side is read, ``a_wr_request_fresh`` and ``a_rd_request_fresh`` that a request is raised
+only from reset or with the last acknowledgment seen low outside a write flush, and
+``a_wr_request_held`` and ``a_rd_request_held`` that a request drops only on an acknowledgment seen
+after settling.
+
+The settling times are not needed by the proved properties. With the read side's settling check
+removed in a copy, ``fe_reset_tail`` in survey on ``amber`` delivers no stale sample and only
+``a_rd_request_held`` fires, because an echo that a side sees after its own reset also shows the
+other side busy, and that side then empties its pointer after the reset. The settling makes each acknowledgment answer the request it
+is taken for, which the architecture asks of the handshake, and no property of the proofs checks
+that.
 
 The acquisition control proof drives ``kg_acq_ctrl`` and ``kg_acq_snapshot`` together, with jobs,
 samples, hints, the array's handshakes and the engine's enable free, so the freeze and the capture
@@ -1061,10 +1086,13 @@ guarantees in simulation:
      - Both resets are released together once, and the read side never flushes
      - ``fe_reset_domains`` only
    * - ``kg_async_fifo`` (``_flush``, ``_flush_free``)
-     - Both resets are held until each side has seen a clock edge. In ``_flush`` only, a later reset
-       of either side, or a flush of the read side, starts only while that side is out of a handshake
-     - Not checked by an assertion. The power-up rule is the integrator's, and ``_flush_free`` needs
-       no rule on when a flush starts
+     - Both resets are held until each side has seen a clock edge. Every write clock period holds
+       ``RD_EDGES_MIN`` to ``RD_EDGES_MAX`` read clock edges (1 to 2 in the proofs). In ``_flush``
+       only, a later reset of either side, or a flush of the read side, starts only while that side
+       is out of a handshake
+     - ``a_clock_ratio`` for the clock relation at the front end's counts, in every write period
+       that starts while the write side is busy. The power-up rule is the integrator's and is not
+       checked, and ``_flush_free`` needs no rule on when a flush starts
    * - ``kg_acq_ctrl``
      - A sample comes at most every other cycle. The array finishes only passes it has taken and
        holds at most three passes of a bank
