@@ -49,6 +49,7 @@ module kg_loop_filter
   localparam int AID_SUM_W = 56;
   localparam int HALF_W = ACC_W / 2;
   localparam int SPLIT_W = 12;
+  localparam int SCALED_PART_W = DISC_W + SPLIT_W + 8;
   localparam logic signed [ACC_W-1:0] RATE_HALF_LSB = ACC_W'(1) <<< (FREQ_FRAC_W - 1);
 
   // round(2^32 / 1540), carrier to chip rate
@@ -63,7 +64,8 @@ module kg_loop_filter
   logic signed [PROD_W-1:0] fll_freq;
   logic signed [PROD_W-1:0] fll_accel;
   logic signed [ACC_W-1:0] pll_freq_scaled;
-  logic signed [ACC_W-1:0] pll_accel_scaled;
+  logic signed [SCALED_PART_W-1:0] pll_accel_upper_scaled;
+  logic signed [SCALED_PART_W-1:0] pll_accel_lower_scaled;
   logic signed [ACC_W-1:0] freq_step;
   logic signed [ACC_W-1:0] accel_step;
   logic signed [ACC_W-1:0] freq_partial;
@@ -83,7 +85,8 @@ module kg_loop_filter
   logic signed [CARR_RATE_W-1:0] aid_rate;
   logic signed [ACC_W-1:0] prop_term;
   logic signed [ACC_W-1:0] pll_freq_wide;
-  logic signed [ACC_W-1:0] pll_accel_wide;
+  logic signed [SCALED_PART_W-1:0] pll_accel_upper_wide;
+  logic signed [SCALED_PART_W-1:0] pll_accel_lower_wide;
 
   assign fll_freq_wide = ACC_W'(fll_freq);
   assign fll_accel_wide = ACC_W'(fll_accel);
@@ -94,7 +97,8 @@ module kg_loop_filter
 
   assign prop_product = pll_prop;
   assign pll_freq_wide = ACC_W'(pll_freq);
-  assign pll_accel_wide = (ACC_W'(pll_accel_upper) <<< SPLIT_W) + ACC_W'(pll_accel_lower);
+  assign pll_accel_upper_wide = SCALED_PART_W'(pll_accel_upper);
+  assign pll_accel_lower_wide = SCALED_PART_W'(pll_accel_lower);
 
   always_ff @(posedge clk) begin
     // Multiply PLL error, with coefficients already scaled by the coherent epochs. The acceleration
@@ -106,11 +110,14 @@ module kg_loop_filter
       pll_accel_lower <= pll_error * $signed({1'b0, accel_coef[SPLIT_W-1:0]});
     end
 
-    // Multiply FLL error and scale the PLL terms to 10 ms dumps
+    // Multiply FLL error and scale the PLL terms to 10 ms dumps. The two acceleration parts are scaled
+    // apart and joined in the next step, so that the join and the scaling are not in one cycle.
     if (step[4]) begin
       pll_freq_scaled <= long_dump ? (pll_freq_wide <<< 3) + (pll_freq_wide <<< 1) : pll_freq_wide;
-      pll_accel_scaled <= long_dump ?
-          (pll_accel_wide <<< 6) + (pll_accel_wide <<< 5) + (pll_accel_wide <<< 2) : pll_accel_wide;
+      pll_accel_upper_scaled <= long_dump ? (pll_accel_upper_wide <<< 6) + (pll_accel_upper_wide <<< 5) +
+          (pll_accel_upper_wide <<< 2) : pll_accel_upper_wide;
+      pll_accel_lower_scaled <= long_dump ? (pll_accel_lower_wide <<< 6) + (pll_accel_lower_wide <<< 5) +
+          (pll_accel_lower_wide <<< 2) : pll_accel_lower_wide;
       if (fll_on) begin
         fll_freq  <= fll_disc * $signed({1'b0, cfg.fll_k1});
         fll_accel <= fll_disc * $signed({1'b0, cfg.fll_k2});
@@ -124,7 +131,8 @@ module kg_loop_filter
     // Sum the integrator inputs
     if (step[5]) begin
       freq_step  <= pll_freq_scaled + (fll_freq_wide <<< FLL_SHIFT);
-      accel_step <= pll_accel_scaled + (fll_accel_wide <<< FLL_SHIFT);
+      accel_step <= (ACC_W'(pll_accel_upper_scaled) <<< SPLIT_W) + ACC_W'(pll_accel_lower_scaled) +
+          (fll_accel_wide <<< FLL_SHIFT);
     end
 
     // Integrate acceleration, low half then high half
