@@ -88,34 +88,39 @@ module kg_acq_tracker
     candidate_masked   <= int'(phase) >= CODE_PHASES;
   end
 
-  function automatic logic near_doppler(doppler_t step);
-    doppler_t distance;
-    distance = step[DOPPLER_W-1] ? -step : step;
-    return distance <= DOPPLER_W'(NEAR_DOPPLER) ||
-        (distance >= DOPPLER_W'(ACQ_FINE_BINS - NEAR_DOPPLER) &&
-         distance <= DOPPLER_W'(ACQ_FINE_BINS + NEAR_DOPPLER));
+  // Dopplers are a coarse tile of 16 fine bins plus a fine bin of -8 to 7, so every difference between
+  // two of them fits in a short word. The comparisons are made there, against fixed bands, because the
+  // full-width difference and its magnitude took two carry chains ahead of the entry update.
+  localparam int DOPPLER_STEP_W = COARSE_W + 6;
+
+  typedef logic signed [DOPPLER_STEP_W-1:0] doppler_step_t;
+
+  function automatic logic in_band(doppler_step_t step, int centre);
+    return step >= doppler_step_t'(centre - NEAR_DOPPLER) && step <= doppler_step_t'(centre + NEAR_DOPPLER);
   endfunction
 
   // Compare the candidate with every entry
   always_comb begin
     for (int slot = 0; slot < ACQ_NUM_PEAKS; slot++) begin
       logic signed [CODE_PHASE_W:0] code_step;
-      logic [CODE_PHASE_W:0] code_distance;
-      doppler_t doppler_step;
+      doppler_step_t doppler_step;
+      logic close_code;
       logic close_doppler;
 
+      // Compare the code step with fixed bounds in place of its magnitude
       code_step = signed'({1'b0, candidate.phase}) - signed'({1'b0, entries[slot].phase});
-      code_distance = code_step[CODE_PHASE_W] ? -code_step : code_step;
+      close_code = (code_step >= -(CODE_PHASE_W + 1)'(NEAR_CODE) && code_step <= (CODE_PHASE_W + 1)'(NEAR_CODE)) ||
+          code_step >= (CODE_PHASE_W + 1)'(CODE_PHASES - NEAR_CODE) ||
+          code_step <= -(CODE_PHASE_W + 1)'(CODE_PHASES - NEAR_CODE);
 
       // An edge bin is compared at both of its frequencies, 16k-8 and 16k+8
-      doppler_step = candidate.doppler - entries[slot].doppler;
-      close_doppler = near_doppler(doppler_step) ||
-          (candidate.edge_bin && near_doppler(doppler_step + doppler_t'(ACQ_FINE_BINS))) ||
-          (entries[slot].edge_bin && near_doppler(doppler_step - doppler_t'(ACQ_FINE_BINS)));
+      doppler_step = doppler_step_t'(candidate.doppler) - doppler_step_t'(entries[slot].doppler);
+      close_doppler = in_band(doppler_step, 0) || in_band(doppler_step, ACQ_FINE_BINS) ||
+          in_band(doppler_step, -ACQ_FINE_BINS) ||
+          (candidate.edge_bin && in_band(doppler_step, -2 * ACQ_FINE_BINS)) ||
+          (entries[slot].edge_bin && in_band(doppler_step, 2 * ACQ_FINE_BINS));
 
-      near[slot] = entries[slot].valid && close_doppler &&
-          (code_distance <= (CODE_PHASE_W + 1)'(NEAR_CODE) ||
-           code_distance >= (CODE_PHASE_W + 1)'(CODE_PHASES - NEAR_CODE));
+      near[slot] = entries[slot].valid && close_doppler && close_code;
       wins[slot] = !entries[slot].valid || candidate.power > entries[slot].power ||
           (candidate.power == entries[slot].power && candidate.tile > entries[slot].tile);
 

@@ -24,9 +24,10 @@ bind kg_acq_backend kg_acq_backend_chk u_backend_chk (
 );
 
 bind kg_acq_tracker kg_acq_tracker_chk u_tracker_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .entry_valid({entries[3].valid, entries[2].valid, entries[1].valid, entries[0].valid}),
     .entry_power({entries[3].power, entries[2].power, entries[1].power, entries[0].power}),
-    .entry_phase({entries[3].phase, entries[2].phase, entries[1].phase, entries[0].phase})
+    .entry_phase({entries[3].phase, entries[2].phase, entries[1].phase, entries[0].phase}),
+    .entry_doppler({entries[3].doppler, entries[2].doppler, entries[1].doppler, entries[0].doppler})
 );
