@@ -29,6 +29,10 @@ module kg_dma_ring_chk #(
   a_take_ready :
   assert property (@(posedge clk) disable iff (!rst_n) head_take |-> head_ready);
 
+  // Take at most every second cycle, as the head address is formed a cycle late
+  a_take_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) head_take |=> !head_take);
+
   // Count drops upward while running
   a_drops_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n) running && $past(

@@ -60,12 +60,13 @@ module kg_dma_ring
   logic resp_error;
   logic advance;
   logic [1:0] drops;
+  logic [AXI_ADDR_W-1:ENTRY_SHIFT] head_entry;
 
   // Compute ring occupancy
   assign alloc_next = (alloc_index + 1'b1 == cfg.size) ? '0 : alloc_index + 1'b1;
   assign write_next = (status.write_index + 1'b1 == cfg.size) ? '0 : status.write_index + 1'b1;
   assign ring_full = (cfg.size < RING_INDEX_W'(2)) || (alloc_next == cfg.read_index);
-  assign head_addr = {cfg.base[AXI_ADDR_W-1:ENTRY_SHIFT] + (AXI_ADDR_W - ENTRY_SHIFT)'(alloc_index), ENTRY_SHIFT'(0)};
+  assign head_addr = {head_entry, ENTRY_SHIFT'(0)};
 
   // Classify arrivals and the head
   assign fifo_full = (level == LEVEL_W'(DEPTH));
@@ -180,6 +181,17 @@ module kg_dma_ring
         if (advance && cfg.writeback_enable) wb_pending <= 1'b1;
         else if (wb_take) wb_pending <= 1'b0;
       end
+    end
+  end
+
+  // Form the head address from the index of the cycle before, so that the writer picks among registers
+  // and not among sums. The address is stale only in the cycle after a take, when the writer waits for
+  // its AW to be accepted and takes nothing, and the base changes only while the ring is stopped.
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      head_entry <= cfg.base[AXI_ADDR_W-1:ENTRY_SHIFT];
+    end else begin
+      head_entry <= cfg.base[AXI_ADDR_W-1:ENTRY_SHIFT] + (AXI_ADDR_W - ENTRY_SHIFT)'(alloc_index);
     end
   end
 
