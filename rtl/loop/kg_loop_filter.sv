@@ -83,6 +83,7 @@ module kg_loop_filter
   logic [HALF_W:0] freq_total_low;
   logic signed [ACC_W-1:0] accel_into_freq;
   logic signed [CARR_RATE_W-1:0] aid_rate;
+  logic signed [CARR_RATE_W-1:0] rate_next;
   logic signed [ACC_W-1:0] prop_term;
   logic signed [ACC_W-1:0] pll_freq_wide;
   logic signed [SCALED_PART_W-1:0] pll_accel_upper_wide;
@@ -92,10 +93,13 @@ module kg_loop_filter
   assign fll_accel_wide = ACC_W'(fll_accel);
   assign aid_sum = (AID_SUM_W'(aid_high_upper) <<< (16 + SPLIT_W)) + (AID_SUM_W'(aid_high_lower) <<< 16) +
       (AID_SUM_W'(aid_low_upper) <<< SPLIT_W) + AID_SUM_W'(aid_low_lower);
-  assign aid_rate = init ? init_carr_rate : carr_rate;
   assign accel_into_freq = acc_accel_next >>> ACCEL_SHIFT;
 
   assign prop_product = pll_prop;
+
+  // Add the proportional path before rounding, because two truncations leave a dead band in a narrow loop
+  assign rate_next = hold ? held_rate : CARR_RATE_W'((acc_freq_next + prop_term) >>> FREQ_FRAC_W);
+
   assign pll_freq_wide = ACC_W'(pll_freq);
   assign pll_accel_upper_wide = SCALED_PART_W'(pll_accel_upper);
   assign pll_accel_lower_wide = SCALED_PART_W'(pll_accel_lower);
@@ -164,10 +168,11 @@ module kg_loop_filter
       if (hold) acc_freq_next <= acc_freq;
     end
 
-    // Add the proportional path before rounding, because two truncations leave a dead band in a narrow loop
+    // Keep a copy of the new rate, or the command's rate for a new channel, for the aiding. The
+    // command does not change within a beat, and the choice of it fanned out to every product bit.
     if (step[10]) begin
-      carr_rate <= CARR_RATE_W'((acc_freq_next + prop_term) >>> FREQ_FRAC_W);
-      if (hold) carr_rate <= held_rate;
+      carr_rate <= rate_next;
+      aid_rate  <= init ? init_carr_rate : rate_next;
     end
 
     // Carrier aiding in two halves, each by two parts of the gain
