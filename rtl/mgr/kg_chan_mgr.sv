@@ -224,10 +224,15 @@ module kg_chan_mgr
   // Frozen window of a reacquisition search, one cycle behind the engine's report
   logic [2:0] window_need;
   sample_n_t window_back;
+  sample_n_t window_back_ahead;
+  logic [2:0] window_need_q;
+  sample_n_t window_back_q;
+  sample_n_t window_back_ahead_q;
   logic frozen_fits;
   logic [ANTENNA_W-1:0] frozen_antenna;
   sample_n_t frozen_last_n0;
   sample_n_t frozen_n0;
+  sample_n_t frozen_base;
   logic window_changed;
 
   always_comb begin
@@ -249,6 +254,22 @@ module kg_chan_mgr
         window_back = SAMPLE_N_W'(3 * SNAPSHOT_SPAN);
       end
     endcase
+    window_back_ahead = window_back + SAMPLE_N_W'(MGR_PREDICT_AHEAD);
+  end
+
+  // Register the window's span
+  // The span and the snapshot count it needs follow the reacquisition settings one cycle late, so that
+  // the subtractions below start from registers on both sides.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_need_q <= 3'd1;
+      window_back_q <= '0;
+      window_back_ahead_q <= SAMPLE_N_W'(MGR_PREDICT_AHEAD);
+    end else begin
+      window_need_q <= window_need;
+      window_back_q <= window_back;
+      window_back_ahead_q <= window_back_ahead;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -258,15 +279,17 @@ module kg_chan_mgr
       frozen_last_n0 <= '0;
       window_changed <= 1'b0;
     end else begin
-      frozen_fits <= acq_banks.frozen_valid && (acq_banks.frozen_snapshots >= window_need);
+      frozen_fits <= acq_banks.frozen_valid && (acq_banks.frozen_snapshots >= window_need_q);
       frozen_antenna <= acq_banks.frozen_antenna;
       frozen_last_n0 <= acq_banks.frozen_last_n0;
       window_changed <= (acq_banks.frozen_last_n0 != frozen_last_n0) || (acq_banks.frozen_antenna != frozen_antenna);
     end
   end
 
+  // Find the window's n0, and the same less the prediction's lead
   always_ff @(posedge clk) begin
-    frozen_n0 <= acq_banks.frozen_last_n0 - window_back;
+    frozen_n0   <= acq_banks.frozen_last_n0 - window_back_q;
+    frozen_base <= acq_banks.frozen_last_n0 - window_back_ahead_q;
   end
 
   // Prediction of a lost channel's code phase, one at a time
@@ -277,7 +300,7 @@ module kg_chan_mgr
   logic predict_reuse;
   logic predict_bounce;
   sample_n_t predict_window;
-  sample_n_t predict_target;
+  sample_n_t predict_base;
   sample_n_t predict_shift;
   sample_n_t predict_ref;
   logic predict_busy;
@@ -332,9 +355,9 @@ module kg_chan_mgr
       predict_reuse <= !predict_wait && frozen_fits && (frozen_antenna == predict_antenna) &&
           (loss_rdata.epoch_sample < frozen_n0);
       predict_window <= frozen_last_n0;
-      predict_target <= frozen_n0;
+      predict_base <= frozen_base;
     end
-    if (predict_decide) predict_shift <= predict_loss.epoch_sample - predict_target + SAMPLE_N_W'(MGR_PREDICT_AHEAD);
+    if (predict_decide) predict_shift <= predict_loss.epoch_sample - predict_base;
   end
 
   // Send a channel that can neither reuse the frozen window nor freeze a complete capture back to wait
