@@ -509,6 +509,12 @@ stage 1, and no move check path is within 1,300 ps of the clock. Paths whose log
 moved by up to 75 ps between the two runs (``s1_ref_early``). The full build has not been
 synthesized again since, and a unit result is not a figure for it.
 
+On the release RTL, ``make synth-unit-kg_chan_mgr`` gives a worst slack of +313.2 ps, on the chip
+reduction of the handoff (``u_handoff.chip_17``), with 84,603 cells of which 25,905 are registers.
+Note that the wrapper leaves the ``acq_banks`` input of the manager open, as synthesis warns. The
+frozen window is then constant, so synthesis removes ``frozen_n0``, the prediction registers fed
+from it and the paths through them, and this run does not time them.
+
 Verification
 ------------
 
