@@ -39,6 +39,7 @@ module kg_chan_mgr_unit
     output logic                               acq_results_ready,
     input  handoff_cfg_t                       handoff_cfg,
     input  reacq_cfg_t                         reacq_cfg,
+    input  acq_banks_t                         acq_banks,
     input  logic                               event_pop,
     output mgr_status_t                        status,
     output logic                               cmd_error_event,
@@ -58,6 +59,7 @@ module kg_chan_mgr_unit
   acq_hint_t hint;
   handoff_cfg_t handoff_cfg_q;
   reacq_cfg_t reacq_cfg_q;
+  acq_banks_t acq_banks_q;
   logic event_pop_q;
   mgr_status_t status_d;
   logic cmd_error_d;
@@ -83,6 +85,7 @@ module kg_chan_mgr_unit
     acq_results.data <= acq_results_data;
     handoff_cfg_q <= handoff_cfg;
     reacq_cfg_q <= reacq_cfg;
+    acq_banks_q <= acq_banks;
     event_pop_q <= event_pop;
   end
 
@@ -100,6 +103,7 @@ module kg_chan_mgr_unit
       .acq_results      (acq_results.sink),
       .handoff_cfg      (handoff_cfg_q),
       .reacq_cfg        (reacq_cfg_q),
+      .acq_banks        (acq_banks_q),
       .event_pop        (event_pop_q),
       .status           (status_d),
       .cmd_error_event  (cmd_error_d),

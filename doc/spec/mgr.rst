@@ -506,14 +506,15 @@ Before the change the move check was the closest path, as it was in the last syn
 survey build (+30.3 ps there, 187 ps less than alone). After it, the closest paths of the manager
 are the handoff's first multiply, the chip reduction of the handoff and the reference offset of
 stage 1, and no move check path is within 1,300 ps of the clock. Paths whose logic did not change
-moved by up to 75 ps between the two runs (``s1_ref_early``). The full build has not been
-synthesized again since, and a unit result is not a figure for it.
+moved by up to 75 ps between the two runs (``s1_ref_early``).
 
-On the release RTL, ``make synth-unit-kg_chan_mgr`` gives a worst slack of +313.2 ps, on the chip
-reduction of the handoff (``u_handoff.chip_17``), with 84,603 cells of which 25,905 are registers.
-Note that the wrapper leaves the ``acq_banks`` input of the manager open, as synthesis warns. The
-frozen window is then constant, so synthesis removes ``frozen_n0``, the prediction registers fed
-from it and the paths through them, and this run does not time them.
+On the release RTL, ``make synth-unit-kg_chan_mgr`` gives a worst slack of +100.9 ps, from the
+slot's sample count to the command pipeline's stage-0 register (``u_cmd.s0_cmd``), with 84,979 cells
+of which 26,411 are registers. The closest path of the manager's own logic is the prediction shift
+(+106.4 ps, from ``predict_base``). The wrapper registers the engine's bank report (``acq_banks``)
+like every other port, so the frozen window's n0 and the prediction registers are timed. In the
+synthesis of the full survey build (``make synth``) the manager's worst path is the same prediction
+shift, at +108.1 ps.
 
 Verification
 ------------
