@@ -259,13 +259,14 @@ module kg_code_fetch
   end
 
   // Restarts invalidate any read in flight for the same stream
-  function automatic logic restart_hits(input slot_t slot, input logic [STREAM_W-1:0] stream);
+  function automatic logic restart_hits(input slot_t slot, input logic [STREAM_W-1:0] stream,
+                                        input logic [NUM_STREAMS-1:0] valid, input slot_t restart);
     logic hit;
     hit = 1'b0;
     for (int index = 0; index < NUM_STREAMS; index++) begin
-      if (stream == STREAM_W'(index)) hit = restart_valid[index];
+      if (stream == STREAM_W'(index)) hit = valid[index];
     end
-    return hit && (restart_slot == slot);
+    return hit && (restart == slot);
   endfunction
 
   // Loads
@@ -574,11 +575,11 @@ module kg_code_fetch
       sel_q <= '0;
     end else if (sel_free) begin
       sel_q.valid  <= pick_fire;
-      sel_q.stale  <= restart_hits(pick_slot, pick_stream);
+      sel_q.stale  <= restart_hits(pick_slot, pick_stream, restart_valid, restart_slot);
       sel_q.stream <= pick_stream;
       sel_q.slot   <= pick_slot;
     end else begin
-      sel_q.stale <= sel_q.stale || restart_hits(sel_q.slot, sel_q.stream);
+      sel_q.stale <= sel_q.stale || restart_hits(sel_q.slot, sel_q.stream, restart_valid, restart_slot);
     end
   end
 
@@ -627,7 +628,7 @@ module kg_code_fetch
       len   = (CHIP_IDX_W + 2)'(SECONDARY_LEN);
     end
     plan_d.valid  = sel_q.valid && !sel_q.stale;
-    plan_d.stale  = restart_hits(sel_q.slot, sel_q.stream);
+    plan_d.stale  = restart_hits(sel_q.slot, sel_q.stream, restart_valid, restart_slot);
     plan_d.stream = sel_q.stream;
     plan_d.slot   = sel_q.slot;
     plan_d.fptr   = fptr;
@@ -647,7 +648,7 @@ module kg_code_fetch
     end else if (plan_free) begin
       plan_q <= sel_take ? plan_d : '0;
     end else begin
-      plan_q.stale <= plan_q.stale || restart_hits(plan_q.slot, plan_q.stream);
+      plan_q.stale <= plan_q.stale || restart_hits(plan_q.slot, plan_q.stream, restart_valid, restart_slot);
     end
   end
 
@@ -673,7 +674,7 @@ module kg_code_fetch
     else if (store_end) plan_next_fptr = '0;
     else plan_next_fptr = plan_q.fptr + ptr_t'(count);
     req_d.valid  = plan_issue;
-    req_d.stale  = restart_hits(plan_q.slot, plan_q.stream);
+    req_d.stale  = restart_hits(plan_q.slot, plan_q.stream, restart_valid, restart_slot);
     req_d.stream = plan_q.stream;
     req_d.slot   = plan_q.slot;
     req_d.offset = OFFSET_W'(offset);
@@ -694,7 +695,7 @@ module kg_code_fetch
     end else if (req_free) begin
       req_q <= req_d;
     end else begin
-      req_q.stale <= req_q.stale || restart_hits(req_q.slot, req_q.stream);
+      req_q.stale <= req_q.stale || restart_hits(req_q.slot, req_q.stream, restart_valid, restart_slot);
     end
   end
 
@@ -713,17 +714,17 @@ module kg_code_fetch
       ret0_q <= '0;
       ret1_q <= '0;
     end else begin
-      ret0_q.stale  <= req_q.stale || restart_hits(req_q.slot, req_q.stream);
+      ret0_q.stale  <= req_q.stale || restart_hits(req_q.slot, req_q.stream, restart_valid, restart_slot);
       ret0_q.stream <= req_q.stream;
       ret0_q.slot   <= req_q.slot;
       ret0_q.offset <= req_q.offset;
       ret0_q.count  <= req_q.count;
       ret1_q        <= ret0_q;
-      ret1_q.stale  <= ret0_q.stale || restart_hits(ret0_q.slot, ret0_q.stream);
+      ret1_q.stale  <= ret0_q.stale || restart_hits(ret0_q.slot, ret0_q.stream, restart_valid, restart_slot);
     end
   end
 
-  assign land_stale = ret1_q.stale || restart_hits(ret1_q.slot, ret1_q.stream);
+  assign land_stale = ret1_q.stale || restart_hits(ret1_q.slot, ret1_q.stream, restart_valid, restart_slot);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
