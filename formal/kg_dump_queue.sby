@@ -1,19 +1,23 @@
 [tasks]
 counts
 order
+reach
 
 [options]
 counts: mode prove
-order: mode bmc
-order: depth 12
+order: mode prove
+reach: mode cover
+reach: depth 8
 
 [engines]
 counts: abc pdr
-order: abc bmc3
+order: abc pdr
+reach: smtbmc yices
 
 [script]
 counts: read_slang -G LANE_DEPTH=2 -G BATCH_DEPTH=2 -G CHECK_ORDER=0 kg_build_pkg.sv kg_pkg.sv kg_sync_fifo.sv kg_dump_queue.sv kg_dump_queue_formal.sv --top kg_dump_queue_formal
 order: read_slang -G LANE_DEPTH=2 -G BATCH_DEPTH=2 -G CHECK_ORDER=1 kg_build_pkg.sv kg_pkg.sv kg_sync_fifo.sv kg_dump_queue.sv kg_dump_queue_formal.sv --top kg_dump_queue_formal
+reach: read_slang -G LANE_DEPTH=2 -G BATCH_DEPTH=2 -G CHECK_ORDER=1 -G CHECK_REACH=1 kg_build_pkg.sv kg_pkg.sv kg_sync_fifo.sv kg_dump_queue.sv kg_dump_queue_formal.sv --top kg_dump_queue_formal
 prep -top kg_dump_queue_formal
 
 [files]

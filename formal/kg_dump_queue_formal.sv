@@ -7,6 +7,7 @@ module kg_dump_queue_formal
     parameter  int LANE_DEPTH  = 2,
     parameter  int BATCH_DEPTH = 2,
     parameter  bit CHECK_ORDER = 1'b1,
+    parameter  bit CHECK_REACH = 1'b0,
     localparam int TAG_W       = 2,
     localparam int LANE_IDX_W  = $clog2(NUM_LANES),
     localparam int COUNT_W     = $clog2(CHANNELS_PER_LANE + 1)
@@ -173,6 +174,123 @@ module kg_dump_queue_formal
       a_draining_total :
       assert (OWED_W'(u_queue.total_q) == draining_total && draining_total != '0);
       a_counted_present : assert ((u_queue.select & u_queue.lane_pop_valid) == u_queue.select);
+    end
+  end
+
+  // Read each lane queue from its head
+  localparam int LANE_PTR_W = (LANE_DEPTH > 1) ? $clog2(LANE_DEPTH) : 1;
+  localparam int LANE_LEVEL_W = $clog2(LANE_DEPTH + 1);
+  localparam int BATCH_LEVEL_W = $clog2(BATCH_DEPTH + 1);
+  localparam int SEGMENT_W = $clog2(BATCH_DEPTH + 2);
+  localparam int RANK_W = SEGMENT_W + LANE_IDX_W + LANE_PTR_W;
+  localparam logic [SEGMENT_W-1:0] OPEN_SEGMENT = SEGMENT_W'(BATCH_DEPTH + 1);
+
+  logic [NUM_LANES-1:0][LANE_DEPTH-1:0][TAG_W-1:0] slot_tag;
+  logic [NUM_LANES-1:0][LANE_DEPTH-1:0] slot_held;
+  logic [NUM_LANES-1:0][LANE_DEPTH-1:0][SEGMENT_W-1:0] slot_segment;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_view
+    logic [LANE_PTR_W-1:0] slot_index;
+    logic [BATCH_DEPTH:0][OWED_W-1:0] bound;
+    logic [BATCH_PTR_W-1:0] bound_index;
+
+    always_comb begin
+      slot_index = u_queue.g_lane[l].u_fifo.read_ptr;
+      for (int k = 0; k < LANE_DEPTH; k++) begin
+        slot_tag[l][k] = u_queue.g_lane[l].u_fifo.entries[slot_index][TAG_W-1:0];
+        slot_held[l][k] = k < int'(u_queue.lane_level[l]);
+        slot_index = (slot_index == LANE_PTR_W'(LANE_DEPTH - 1)) ? '0 : slot_index + 1'b1;
+      end
+    end
+
+    // Find where each batch's events end in the lane queue
+    // Segment 0 is the draining batch, 1 to BATCH_DEPTH the queued batches, and the last the
+    // open sample.
+    always_comb begin
+      bound[0] = u_queue.draining_q ? OWED_W'(u_queue.remaining_q[l]) : '0;
+      bound_index = u_queue.u_batches.read_ptr;
+      for (int b = 0; b < BATCH_DEPTH; b++) begin
+        bound[b+1] = bound[b];
+        if (b < int'(u_queue.batch_level))
+          bound[b+1] = bound[b] + OWED_W'(u_queue.u_batches.entries[bound_index][l*COUNT_W+:COUNT_W]);
+        bound_index = (bound_index == BATCH_PTR_W'(BATCH_DEPTH - 1)) ? '0 : bound_index + 1'b1;
+      end
+      for (int k = 0; k < LANE_DEPTH; k++) begin
+        slot_segment[l][k] = '0;
+        for (int s = 0; s <= BATCH_DEPTH; s++) begin
+          if (OWED_W'(k) >= bound[s]) slot_segment[l][k] = slot_segment[l][k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Find the followed events in the lane queues and the output register
+  logic [2:0] first_count;
+  logic [2:0] second_count;
+  logic first_queued;
+  logic second_queued;
+  logic [RANK_W-1:0] first_rank;
+  logic [RANK_W-1:0] second_rank;
+  logic [LANE_IDX_W-1:0] first_queued_lane;
+  logic [SEGMENT_W-1:0] first_segment;
+
+  always_comb begin
+    first_count = 3'(out_valid && out_tag == TAG_FIRST);
+    second_count = 3'(out_valid && out_tag == TAG_SECOND);
+    first_queued = 1'b0;
+    second_queued = 1'b0;
+    first_rank = '0;
+    second_rank = '0;
+    first_queued_lane = '0;
+    first_segment = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int k = 0; k < LANE_DEPTH; k++) begin
+        if (slot_held[l][k] && slot_tag[l][k] == TAG_FIRST) begin
+          first_count = first_count + 1'b1;
+          first_queued = 1'b1;
+          first_rank = {slot_segment[l][k], LANE_IDX_W'(l), LANE_PTR_W'(k)};
+          first_queued_lane = LANE_IDX_W'(l);
+          first_segment = slot_segment[l][k];
+        end
+        if (slot_held[l][k] && slot_tag[l][k] == TAG_SECOND) begin
+          second_count  = second_count + 1'b1;
+          second_queued = 1'b1;
+          second_rank   = {slot_segment[l][k], LANE_IDX_W'(l), LANE_PTR_W'(k)};
+        end
+      end
+    end
+  end
+
+  // Hold each followed event in one place, the first ahead of the second
+  // These invariants make the order property inductive.
+  always_comb begin
+    if (CHECK_ORDER && started && rst_n) begin
+      a_first_count : assert (first_count == 3'(first_pushed && !first_out));
+      a_second_count : assert (second_count == 3'(second_pushed && !second_out));
+      a_second_after_first : assert (!second_pushed || first_pushed);
+      a_second_out_after : assert (!second_out || first_out);
+      if (first_queued) begin
+        a_first_lane : assert (first_queued_lane == first_lane);
+        a_first_open : assert ((first_segment == OPEN_SEGMENT) == first_open);
+      end
+      if (first_queued && second_queued) begin
+        a_queue_order : assert (first_rank < second_rank);
+      end
+      if (out_valid && out_tag == TAG_SECOND) begin
+        a_second_held : assert (first_out);
+      end
+    end
+  end
+
+  // Reach the second event's take and a queue full of batches
+  always_comb begin
+    if (CHECK_REACH && started && rst_n) begin
+      c_second_taken : cover (out_take && out_tag == TAG_SECOND && first_out);
+      c_both_full :
+      cover (u_queue.draining_q && u_queue.batch_level == BATCH_LEVEL_W'(BATCH_DEPTH) &&
+             u_queue.lane_level[0] == LANE_LEVEL_W'(LANE_DEPTH) &&
+             u_queue.lane_level[NUM_LANES-1] == LANE_LEVEL_W'(LANE_DEPTH) &&
+             first_queued && second_queued);
     end
   end
 
