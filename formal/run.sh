@@ -3,6 +3,7 @@
 set -u
 
 out=${1:-build/formal}
+only=${2:-}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 summary=$out/summary.txt
@@ -13,7 +14,7 @@ known=0
 time_limit=${FORMAL_TIME_LIMIT:-600}
 
 # Fail when the prover is missing, since a proof that cannot run is no pass
-for tool in sby yosys yosys-abc; do
+for tool in sby yosys yosys-abc python3; do
   command -v "$tool" > /dev/null || { echo "formal: $tool not found"; exit 1; }
 done
 
@@ -27,33 +28,27 @@ option() {
 
 cd "$(dirname "$0")"
 
-# Check that the small build package differs from the lite one only in the counts it shrinks
-small_overrides="BUILD_NAME NUM_LANES CHANNELS_PER_LANE"
-parameters() {
-  local parsed
-  parsed=$(sed -n 's/^ *localparam *[a-z]* *\([A-Z_]*\) *= *\(.*\);.*$/\1 \2/p' "$1")
-  if [ "$(grep -c localparam "$1")" -ne "$(echo "$parsed" | grep -c .)" ]; then
-    echo "unparsed localparam in $1"
-    return
-  fi
-  echo "$parsed" | awk -v skip=" $small_overrides " 'index(skip, " " $1 " ") == 0' | sort
-}
-echo "formal: checking kg_build_small_pkg.sv against the lite build"
-lite_parameters=$(parameters ../rtl/build/lite/kg_build_pkg.sv)
-small_parameters=$(parameters kg_build_small_pkg.sv)
-if [ -z "$lite_parameters" ] || [ "$lite_parameters" != "$small_parameters" ]; then
-  echo "formal: kg_build_small_pkg.sv differs from the lite build beyond $small_overrides"
-  diff <(echo "$lite_parameters") <(echo "$small_parameters")
+# Regenerate the small build package from the lite one and stop when the committed copy differs
+echo "formal: regenerating kg_build_small_pkg.sv from the lite build"
+python3 kg_build_small_pkg_gen.py --out "$out/kg_build_small_pkg.sv" || exit 1
+if ! diff -u kg_build_small_pkg.sv "$out/kg_build_small_pkg.sv"; then
+  echo "formal: kg_build_small_pkg.sv is out of date, run formal/kg_build_small_pkg_gen.py and commit it"
   exit 1
 fi
+
 for file in *.sby; do
   name=${file%.sby}
   tasks=$(sby --dumptasks "$file")
   for task in $tasks; do
     proof=${name}_$task
+    [[ -z "$only" || "$proof" == $only* ]] || continue
     mode=$(option "$file" "$task" mode)
     depth=$(option "$file" "$task" depth)
-    if [ "$mode" = "prove" ]; then kind=unbounded; else kind="depth $depth"; fi
+    case $mode in
+      prove) kind=unbounded ;;
+      cover) kind="cover $depth" ;;
+      *) kind="depth $depth" ;;
+    esac
     echo "formal $proof: running ($kind)"
     start=$(date +%s.%N)
     rm -rf "${out:?}/$proof"
