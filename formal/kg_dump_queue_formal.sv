@@ -183,6 +183,7 @@ module kg_dump_queue_formal
   localparam int BATCH_LEVEL_W = $clog2(BATCH_DEPTH + 1);
   localparam int SEGMENT_W = $clog2(BATCH_DEPTH + 2);
   localparam int RANK_W = SEGMENT_W + LANE_IDX_W + LANE_PTR_W;
+  localparam int COPIES_W = $clog2(NUM_LANES * LANE_DEPTH + 2);
   localparam logic [SEGMENT_W-1:0] OPEN_SEGMENT = SEGMENT_W'(BATCH_DEPTH + 1);
 
   logic [NUM_LANES-1:0][LANE_DEPTH-1:0][TAG_W-1:0] slot_tag;
@@ -225,8 +226,8 @@ module kg_dump_queue_formal
   end
 
   // Find the followed events in the lane queues and the output register
-  logic [2:0] first_count;
-  logic [2:0] second_count;
+  logic [COPIES_W-1:0] first_count;
+  logic [COPIES_W-1:0] second_count;
   logic first_queued;
   logic second_queued;
   logic [RANK_W-1:0] first_rank;
@@ -235,8 +236,8 @@ module kg_dump_queue_formal
   logic [SEGMENT_W-1:0] first_segment;
 
   always_comb begin
-    first_count = 3'(out_valid && out_tag == TAG_FIRST);
-    second_count = 3'(out_valid && out_tag == TAG_SECOND);
+    first_count = COPIES_W'(out_valid && out_tag == TAG_FIRST);
+    second_count = COPIES_W'(out_valid && out_tag == TAG_SECOND);
     first_queued = 1'b0;
     second_queued = 1'b0;
     first_rank = '0;
@@ -265,8 +266,8 @@ module kg_dump_queue_formal
   // These invariants make the order property inductive.
   always_comb begin
     if (CHECK_ORDER && started && rst_n) begin
-      a_first_count : assert (first_count == 3'(first_pushed && !first_out));
-      a_second_count : assert (second_count == 3'(second_pushed && !second_out));
+      a_first_count : assert (first_count == COPIES_W'(first_pushed && !first_out));
+      a_second_count : assert (second_count == COPIES_W'(second_pushed && !second_out));
       a_second_after_first : assert (!second_pushed || first_pushed);
       a_second_out_after : assert (!second_out || first_out);
       if (first_queued) begin
@@ -283,14 +284,18 @@ module kg_dump_queue_formal
   end
 
   // Reach the second event's take and a queue full of batches
+  logic lanes_full;
+
   always_comb begin
+    lanes_full = 1'b1;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (u_queue.lane_level[l] != LANE_LEVEL_W'(LANE_DEPTH)) lanes_full = 1'b0;
+    end
     if (CHECK_REACH && started && rst_n) begin
       c_second_taken : cover (out_take && out_tag == TAG_SECOND && first_out);
       c_both_full :
       cover (u_queue.draining_q && u_queue.batch_level == BATCH_LEVEL_W'(BATCH_DEPTH) &&
-             u_queue.lane_level[0] == LANE_LEVEL_W'(LANE_DEPTH) &&
-             u_queue.lane_level[NUM_LANES-1] == LANE_LEVEL_W'(LANE_DEPTH) &&
-             first_queued && second_queued);
+             lanes_full && first_queued && second_queued);
     end
   end
 
