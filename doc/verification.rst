@@ -968,19 +968,19 @@ proof, so PDR proves them together with ``a_dump_order``.
      - Each lane queue holds exactly the events its batches and the open sample count, and a
        draining batch finds its events (``a_counted_present``)
      - unbounded (PDR)
-     - pass, 5.4 s
+     - pass, 2.8 s
    * - ``kg_dump_queue_order``
      - as above
      - Two tagged events leave in queue order, once each (``a_dump_order``), with the placement
        invariants of both events (``a_first_count`` to ``a_second_held``) and the counts above
      - unbounded (PDR)
-     - pass, 95 s (51 s on a lighter load)
+     - pass, 54.5 s (95 s under heavier load)
    * - ``kg_dump_queue_reach``
      - as above
      - The second tagged event is taken after the first (``c_second_taken``), and a batch drains
        with both batches queued and every lane queue full (``c_both_full``)
      - cover, 8 steps
-     - pass (both reached at step 5), 2.0 s
+     - pass (both reached at step 5), 1.4 s
    * - ``kg_acq_snapshot_lite``
      - ``kg_acq_snapshot``, 9 samples per snapshot
      - Capture never writes the bank being read (``a_read_merge``)
@@ -1057,19 +1057,19 @@ proof, so PDR proves them together with ``a_dump_order``.
 
 The times come from runs of ``make formal`` on the shared 8-core machine, except the three
 asynchronous FIFO rows, whose runs are described below. The dump queue rows come from the last run
-of ``make formal``, in which all 22 proofs passed in 1,708 s of wall time and 1,065 s of processor
-time as ``time`` counts it, on the machine loaded 15 to 30 deep. Its slowest proof was ``kg_mgr_jobs_data3`` at 410 s,
-within the limit of 600 s. The lighter time of the order proof comes from
-``bash formal/run.sh build/formal kg_dump_queue`` on the machine loaded about 15 deep. The synchronous FIFO and
-channel manager rows come from a run that took 172 s in all, 70 s of it in the channel manager's
-proofs, and the other rows from an earlier run that took 100 s. The wait proof took 138 s in another
-run under heavier load. The time of the asynchronous FIFO's proof depends on the load: it took 43 to
-99 s one bit wide in different runs, and 162 s two bits wide. The rows of the acquisition
-control, synchronizer, code fetch pick and job queue proofs come from a run of ``make formal`` with
-all 20 proofs on the machine loaded about 19 deep on its 8 cores. It took 1,128 s of wall time and
-356 s of processor time as the prover counts it (5.9 minutes, of which the pick proof took 78 s, the
-job queue 48 s, the flush proof of the earlier FIFO design 13 s and the other new proofs 14 s), and
-every proof passed but the free flush proof, which was then a known failure.
+of ``make formal``, in which all 22 proofs passed in 694 s of wall time and 702 s of processor time
+as ``time`` counts it, on the machine loaded 5 to 8 deep. An earlier run of the same dump queue
+proofs with the machine loaded 15 to 30 deep took 95 s for the order proof, and its slowest proof,
+``kg_mgr_jobs_data3``, took 410 s of the 600 s limit. The synchronous FIFO and channel manager rows
+come from a run that took 172 s in all, 70 s of it in the channel manager's proofs, and the other
+rows from an earlier run that took 100 s. The wait proof took 138 s in another run under heavier
+load. The time of the asynchronous FIFO's proof depends on the load: it took 43 to 99 s one bit wide
+in different runs, and 162 s two bits wide. The rows of the acquisition control, synchronizer, code
+fetch pick and job queue proofs come from a run of ``make formal`` with all 20 proofs on the machine
+loaded about 19 deep on its 8 cores. It took 1,128 s of wall time and 356 s of processor time as the
+prover counts it (5.9 minutes, of which the pick proof took 78 s, the job queue 48 s, the flush
+proof of the earlier FIFO design 13 s and the other new proofs 14 s), and every proof passed but the
+free flush proof, which was then a known failure.
 
 The channel manager's rows come from a run of ``formal/run.sh`` after the shared reacquisition window
 was added. With that change, the owner, wait and release proofs first failed at step 10. A channel
@@ -1082,17 +1082,18 @@ a run under heavier load.
 PDR alone had not finished the dump queue's order proof after five minutes, so it was bounded at 12
 cycles until the placement invariants described above were added. With them, PDR proves the order
 and the invariants together without a bound, at the lite lane count with lane queues of 2 events and
-2 batches, so every reachable state of those sizes is covered, the full ones included. The cover
-task ``kg_dump_queue_reach`` shows that the harness's assumptions still let the second tagged event
-be taken after the first (``c_second_taken``) and let a batch drain while both batches are queued,
-every lane queue is full and both tagged events are held (``c_both_full``). Both are reached at step
-5. Planted faults in a copy of the queue failed the unbounded proof at step 4: a pick of the highest
-lane with events left (``a_dump_order`` and ``a_second_held``), and an output register always loaded
-from lane 0 (``a_dump_order``, ``a_first_count``, ``a_second_count`` and ``a_second_held``). In
-simulation the bound checker ``kg_lane_queue_chk`` checks the same order as the concurrent assertion
-``a_dump_order``, described below. The invariants have no twin there, because they concern the
-harness's two tagged events, while the checker follows its events by its own count of the events
-ahead.
+2 batches, so every reachable state of those sizes is covered, the full ones included. With the
+survey build's 6 lanes, or with lite lane queues of 3 events and 3 batches, PDR had not finished
+after 15 minutes. The cover task ``kg_dump_queue_reach`` shows that the harness's assumptions still
+let the second tagged event be taken after the first (``c_second_taken``) and let a batch drain
+while both batches are queued, every lane queue is full and both tagged events are held
+(``c_both_full``). Both are reached at step 5. Planted faults in a copy of the queue failed the
+unbounded proof at step 4: a pick of the highest lane with events left (``a_dump_order`` and
+``a_second_held``), and an output register always loaded from lane 0 (``a_dump_order``,
+``a_first_count``, ``a_second_count`` and ``a_second_held``). In simulation the bound checker
+``kg_lane_queue_chk`` checks the same order as the concurrent assertion ``a_dump_order``, described
+below. The invariants have no twin there, because they concern the harness's two tagged events,
+while the checker follows its events by its own count of the events ahead.
 
 The flush proofs of the asynchronous FIFO let both resets and the read-side flush go up and down at
 any time after the first reset. The two clocks are free within the relation that the FIFO's settling
@@ -1332,13 +1333,13 @@ manager would have released it a second time. The manager now marks a channel fo
 failed search only while the channel's searching bit is still set, which the host's command clears.
 The proof passes on the fixed manager. No simulation test reaches this race.
 
-These were not proved: the asynchronous FIFO across flushes beyond 32 steps, progress within a bound for the asynchronous FIFO and the
-dump queue, the dump queue's order at the release's queue sizes (16 events per lane queue and 64
-batches, against 2 and 2 in the proof) or with the survey build's 6 lanes, the synchronizer's search bound of the
-specification, and a bound in cycles on the code fetch's picks. The round-robin proof copies the
-code generator's pointer rule into its harness, so a change to that rule is caught there only by
-``a_wait_bound`` in simulation, while ``kg_code_fetch_pick_small`` proves the rule in the fetch
-unit itself.
+These were not proved: the asynchronous FIFO across flushes beyond 32 steps, progress within a bound
+for the asynchronous FIFO and the dump queue, the dump queue's order at the release's queue sizes
+(16 events per lane queue and 64 batches, against 2 and 2 in the proof) or with the survey build's 6
+lanes, the synchronizer's search bound of the specification, and a bound in cycles on the code
+fetch's picks. The round-robin proof copies the code generator's pointer rule into its harness, so a
+change to that rule is caught there only by ``a_wait_bound`` in simulation, while
+``kg_code_fetch_pick_small`` proves the rule in the fetch unit itself.
 
 To add a proof, you put a harness and a ``.sby`` file in ``formal/``. Set ``mode prove`` for an
 unbounded proof, ``mode bmc`` with ``depth`` for a bounded one, or ``mode cover`` with ``depth``
