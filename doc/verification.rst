@@ -1082,18 +1082,20 @@ a run under heavier load.
 PDR alone had not finished the dump queue's order proof after five minutes, so it was bounded at 12
 cycles until the placement invariants described above were added. With them, PDR proves the order
 and the invariants together without a bound, at the lite lane count with lane queues of 2 events and
-2 batches, so every reachable state of those sizes is covered, the full ones included. With the
-survey build's 6 lanes, or with lite lane queues of 3 events and 3 batches, PDR had not finished
-after 15 minutes. The cover task ``kg_dump_queue_reach`` shows that the harness's assumptions still
-let the second tagged event be taken after the first (``c_second_taken``) and let a batch drain
-while both batches are queued, every lane queue is full and both tagged events are held
-(``c_both_full``). Both are reached at step 5. Planted faults in a copy of the queue failed the
-unbounded proof at step 4: a pick of the highest lane with events left (``a_dump_order`` and
-``a_second_held``), and an output register always loaded from lane 0 (``a_dump_order``,
-``a_first_count``, ``a_second_count`` and ``a_second_held``). In simulation the bound checker
-``kg_lane_queue_chk`` checks the same order as the concurrent assertion ``a_dump_order``, described
-below. The invariants have no twin there, because they concern the harness's two tagged events,
-while the checker follows its events by its own count of the events ahead.
+2 batches, so every reachable state of those sizes is covered, the full ones included. A one-off run
+of the order task with a copy of the lite package set to 3 lanes also passed, in 633 s of PDR, which
+is over the limit of ``make formal``, so it is not a task. With the survey build's 6 lanes, or with
+lite lane queues of 3 events and 3 batches, PDR had not finished after 15 minutes. The cover task
+``kg_dump_queue_reach`` shows that the harness's assumptions still let the second tagged event be
+taken after the first (``c_second_taken``) and let a batch drain while both batches are queued,
+every lane queue is full and both tagged events are held (``c_both_full``). Both are reached at step
+5. Planted faults in a copy of the queue failed the unbounded proof at step 4: a pick of the highest
+lane with events left (``a_dump_order`` and ``a_second_held``), and an output register always loaded
+from lane 0 (``a_dump_order``, ``a_first_count``, ``a_second_count`` and ``a_second_held``). In
+simulation the bound checker ``kg_lane_queue_chk`` checks the same order as the concurrent assertion
+``a_dump_order``, described below. The invariants have no twin there, because they concern the
+harness's two tagged events, while the checker follows its events by its own count of the events
+ahead.
 
 The flush proofs of the asynchronous FIFO let both resets and the read-side flush go up and down at
 any time after the first reset. The two clocks are free within the relation that the FIFO's settling
@@ -1336,7 +1338,7 @@ The proof passes on the fixed manager. No simulation test reaches this race.
 These were not proved: the asynchronous FIFO across flushes beyond 32 steps, progress within a bound
 for the asynchronous FIFO and the dump queue, the dump queue's order at the release's queue sizes
 (16 events per lane queue and 64 batches, against 2 and 2 in the proof) or with the survey build's 6
-lanes, the synchronizer's search bound of the specification, and a bound in cycles on the code
+lanes (3 were proved once), the synchronizer's search bound of the specification, and a bound in cycles on the code
 fetch's picks. The round-robin proof copies the code generator's pointer rule into its harness, so a
 change to that rule is caught there only by ``a_wait_bound`` in simulation, while
 ``kg_code_fetch_pick_small`` proves the rule in the fetch unit itself.
