@@ -1338,10 +1338,10 @@ The proof passes on the fixed manager. No simulation test reaches this race.
 These were not proved: the asynchronous FIFO across flushes beyond 32 steps, progress within a bound
 for the asynchronous FIFO and the dump queue, the dump queue's order at the release's queue sizes
 (16 events per lane queue and 64 batches, against 2 and 2 in the proof) or with the survey build's 6
-lanes (3 were proved once), the synchronizer's search bound of the specification, and a bound in cycles on the code
-fetch's picks. The round-robin proof copies the code generator's pointer rule into its harness, so a
-change to that rule is caught there only by ``a_wait_bound`` in simulation, while
-``kg_code_fetch_pick_small`` proves the rule in the fetch unit itself.
+lanes (3 were proved once), the synchronizer's search bound of the specification, and a bound in
+cycles on the code fetch's picks. The round-robin proof copies the code generator's pointer rule
+into its harness, so a change to that rule is caught there only by ``a_wait_bound`` in simulation,
+while ``kg_code_fetch_pick_small`` proves the rule in the fetch unit itself.
 
 To add a proof, you put a harness and a ``.sby`` file in ``formal/``. Set ``mode prove`` for an
 unbounded proof, ``mode bmc`` with ``depth`` for a bounded one, or ``mode cover`` with ``depth``
