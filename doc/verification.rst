@@ -968,19 +968,19 @@ proof, so PDR proves them together with ``a_dump_order``.
      - Each lane queue holds exactly the events its batches and the open sample count, and a
        draining batch finds its events (``a_counted_present``)
      - unbounded (PDR)
-     - pass, 2.8 s
+     - pass, 2.3 s
    * - ``kg_dump_queue_order``
      - as above
      - Two tagged events leave in queue order, once each (``a_dump_order``), with the placement
        invariants of both events (``a_first_count`` to ``a_second_held``) and the counts above
      - unbounded (PDR)
-     - pass, 54.5 s (95 s under heavier load)
+     - pass, 57.0 s (95 s under heavier load)
    * - ``kg_dump_queue_reach``
      - as above
      - The second tagged event is taken after the first (``c_second_taken``), and a batch drains
        with both batches queued and every lane queue full (``c_both_full``)
      - cover, 8 steps
-     - pass (both reached at step 5), 1.4 s
+     - pass (both reached at step 5), 1.5 s
    * - ``kg_acq_snapshot_lite``
      - ``kg_acq_snapshot``, 9 samples per snapshot
      - Capture never writes the bank being read (``a_read_merge``)
@@ -1056,20 +1056,20 @@ proof, so PDR proves them together with ``a_dump_order``.
      - pass, 70 s
 
 The times come from runs of ``make formal`` on the shared 8-core machine, except the three
-asynchronous FIFO rows, whose runs are described below. The dump queue rows come from the last run
-of ``make formal``, in which all 22 proofs passed in 694 s of wall time and 702 s of processor time
-as ``time`` counts it, on the machine loaded 5 to 8 deep. An earlier run of the same dump queue
-proofs with the machine loaded 15 to 30 deep took 95 s for the order proof, and its slowest proof,
-``kg_mgr_jobs_data3``, took 410 s of the 600 s limit. The synchronous FIFO and channel manager rows
-come from a run that took 172 s in all, 70 s of it in the channel manager's proofs, and the other
-rows from an earlier run that took 100 s. The wait proof took 138 s in another run under heavier
-load. The time of the asynchronous FIFO's proof depends on the load: it took 43 to 99 s one bit wide
-in different runs, and 162 s two bits wide. The rows of the acquisition control, synchronizer, code
-fetch pick and job queue proofs come from a run of ``make formal`` with all 20 proofs on the machine
-loaded about 19 deep on its 8 cores. It took 1,128 s of wall time and 356 s of processor time as the
-prover counts it (5.9 minutes, of which the pick proof took 78 s, the job queue 48 s, the flush
-proof of the earlier FIFO design 13 s and the other new proofs 14 s), and every proof passed but the
-free flush proof, which was then a known failure.
+asynchronous FIFO rows, whose runs are described below. The dump queue rows come from a run of
+``make formal`` on the tagged release RTL (``final-rtl``), in which all 22 proofs passed in 760 s of
+wall time and 738 s of processor time as ``time`` counts it, on the machine loaded 11 to 18 deep. An
+earlier run of the same dump queue proofs with the machine loaded 15 to 30 deep took 95 s for the
+order proof, and its slowest proof, ``kg_mgr_jobs_data3``, took 410 s of the 600 s limit. The
+synchronous FIFO and channel manager rows come from a run that took 172 s in all, 70 s of it in the
+channel manager's proofs, and the other rows from an earlier run that took 100 s. The wait proof
+took 138 s in another run under heavier load. The time of the asynchronous FIFO's proof depends on
+the load: it took 43 to 99 s one bit wide in different runs, and 162 s two bits wide. The rows of
+the acquisition control, synchronizer, code fetch pick and job queue proofs come from a run of
+``make formal`` with all 20 proofs on the machine loaded about 19 deep on its 8 cores. It took 1,128
+s of wall time and 356 s of processor time as the prover counts it (5.9 minutes, of which the pick
+proof took 78 s, the job queue 48 s, the flush proof of the earlier FIFO design 13 s and the other
+new proofs 14 s), and every proof passed but the free flush proof, which was then a known failure.
 
 The channel manager's rows come from a run of ``formal/run.sh`` after the shared reacquisition window
 was added. With that change, the owner, wait and release proofs first failed at step 10. A channel
