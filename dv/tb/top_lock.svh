@@ -107,6 +107,9 @@ if (1) begin : top_lock
       if (elapsed_ms % 5 == 0) begin
         $display("[%0d] %0d ms: %0d tracking and %0d measurement records checked, %0d symbols, %0d failed", env.cycle,
                  elapsed_ms, env.track_checked, env.meas_checked, symbol_records[0] + symbol_records[1], env.failed);
+
+        // Flush the progress, which Verilator would hold until the end of the run
+        $fflush();
       end
     end
 

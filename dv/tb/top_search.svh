@@ -69,6 +69,7 @@ if (1) begin : top_search_lock
 
     // Let the capture bank fill one snapshot
     $display("[%0d] capturing %0d samples", env.cycle, SNAPSHOT_SAMPLES);
+    $fflush();
     env.samples(SNAPSHOT_SAMPLES + 2000);
 
     // Push a narrow job around the truth
@@ -134,6 +135,9 @@ if (1) begin : top_search_lock
         $display("[%0d] %0d ms tracked: state %0d, PLL %0d FLL %0d code %0d, C/N0 %.1f dB-Hz, code error %.3f chip, Doppler error %.1f Hz",
                  env.cycle, elapsed_ms, status.state, status.pll_lock, status.fll_lock, status.code_lock,
                  real'(status.cn0) / 256.0, code_error, doppler_error);
+
+        // Flush the progress, which Verilator would hold until the end of the run
+        $fflush();
       end
     end
     env.check(start_checked, "start sample known from the measurements");

@@ -169,6 +169,7 @@ if (1) begin : top_sustained
     // Fill a snapshot, then queue searches of the generated satellites
     env.write("ACQ_CTRL", 1);
     $display("[%0d] capturing %0d samples for the first snapshot", env.cycle, SNAPSHOT_SAMPLES);
+    $fflush();
     env.samples(SNAPSHOT_SAMPLES + 2000);
     feed_jobs();
     env.read("ACQ_STATUS", value);
@@ -209,6 +210,9 @@ if (1) begin : top_sustained
       $display("[%0d] %0d ms: %0d tracking and %0d measurement records, %0d taps, %0d raw blocks, %0d results, worst update %0d cycles, %0d failed",
                env.cycle, ms, env.track_checked, env.meas_checked, env.taps_checked + first_taps_checked, raw_blocks,
                results_seen, kg_update_watch_pkg::worst_latency, env.failed);
+
+      // Flush each line, because Verilator buffers its output until the end of a run
+      $fflush();
     end
     env.read("ACQ_ACCUM_CYCLES", value);
     accum_cycles = longint'(value);
