@@ -54,9 +54,15 @@ case $simulator in
     fi
     # Count lines, branches and cover properties in every build, so that each run of make test writes its own
     # coverage file. COVERAGE_CONFIG names the files whose lines are left uncounted
-    coverage=(--coverage-line --coverage-user ${COVERAGE_CONFIG:-})
+    options=(--coverage-line --coverage-user ${COVERAGE_CONFIG:-})
+
+    # Build the long runs' variant on several threads and without counters
+    if [ -n "${VERILATOR_THREADS:-}" ]; then
+      options=(--threads "$VERILATOR_THREADS")
+      echo "build $bench: $VERILATOR_THREADS threads, no coverage"
+    fi
     timed verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-      -O1 --output-split 4000 -MAKEFLAGS "$make_flags" "${coverage[@]}" --top-module "$top" -f "$list" \
+      -O1 --output-split 4000 -MAKEFLAGS "$make_flags" "${options[@]}" --top-module "$top" -f "$list" \
       -Mdir "$dir/obj" -j "$jobs" > "$dir/build.log" 2>&1
     status=$?
     ;;
