@@ -4,7 +4,11 @@ include tools/kg_tools.mk
 
 BUILDS := survey lite
 SIMULATORS := $(PRIMARY_SIMULATOR) verilator
-OUT ?= build/make
+
+# VERILATOR_THREADS=N builds the Verilator testbenches on N threads without coverage counters, for the long
+# runs. They keep a folder of their own, so that make coverage never reads a run without counts
+VERILATOR_THREADS ?=
+OUT ?= build/make$(if $(VERILATOR_THREADS),-threads$(VERILATOR_THREADS))
 BENCHES :=
 TESTS :=
 
@@ -43,7 +47,7 @@ ALL_BENCHES := $(foreach b,$(BENCHES),$(call bench_names,$(b)))
 BENCH_SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.v' -o -name '*.f' -o -name '*.c' \)) \
   $(BUILD_BENCH) $(COVERAGE_EXCLUDE)
 
-.PHONY: all ci lint benches test test-long coverage elab mutants formal synth pnr clean list-tests
+.PHONY: all ci lint benches test test-long sustained-survey coverage elab mutants formal synth pnr clean list-tests
 PYTHON ?= /usr/bin/python3
 export PYTHON
 
@@ -69,7 +73,7 @@ list-tests:
 benches: $(addprefix $(OUT)/bench/,$(addsuffix /status,$(ALL_BENCHES)))
 
 $(OUT)/bench/%/status: $(BENCH_SOURCES)
-	@$(BUILD_BENCH) $(call field,1,$*) $(call field,2,$*) $(call field,3,$*) $($(call field,1,$*)_TOP) \
+	@VERILATOR_THREADS="$(VERILATOR_THREADS)" $(BUILD_BENCH) $(call field,1,$*) $(call field,2,$*) $(call field,3,$*) $($(call field,1,$*)_TOP) \
 	  $($(call field,1,$*)_FILES) $(@D) "$($(call field,1,$*)_RANDOM_INIT)"
 
 # Runs reuse the testbench. A test's NEEDS files are made first, and % in NEEDS and FLAGS stands for the build
@@ -132,6 +136,18 @@ test-%: $(OUT)/known.txt
 	@rm -f $(addprefix $(OUT)/runs/,$(addsuffix .result,$(call run_names,$*,$($*_SEEDS))))
 	@$(MAKE) --no-print-directory $(addprefix $(OUT)/runs/,$(addsuffix .result,$(call run_names,$*,$($*_SEEDS))))
 	$(call summarize,$(call run_names,$*,$($*_SEEDS)))
+
+# top_sustained in survey under Verilator, which takes too long on one thread for make test-long, on a bench of
+# SUSTAINED_THREADS threads. Run it for every release
+SUSTAINED_THREADS ?= 3
+SUSTAINED_OUT = $(OUT)-threads$(SUSTAINED_THREADS)
+SUSTAINED_RUN := top_sustained.survey.amber.verilator
+
+sustained-survey:
+	@rm -f $(SUSTAINED_OUT)/runs/$(SUSTAINED_RUN).result
+	@+$(MAKE) --no-print-directory VERILATOR_THREADS=$(SUSTAINED_THREADS) OUT=$(SUSTAINED_OUT) \
+	  $(SUSTAINED_OUT)/runs/$(SUSTAINED_RUN).result
+	@grep -q '^PASS' $(SUSTAINED_OUT)/runs/$(SUSTAINED_RUN).result
 
 # Name the runs of one test: make runs-NAME
 runs-%:
