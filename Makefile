@@ -137,9 +137,9 @@ test-%: $(OUT)/known.txt
 	@$(MAKE) --no-print-directory $(addprefix $(OUT)/runs/,$(addsuffix .result,$(call run_names,$*,$($*_SEEDS))))
 	$(call summarize,$(call run_names,$*,$($*_SEEDS)))
 
-# top_sustained in survey under Verilator, which takes too long on one thread for make test-long, on a bench of
-# SUSTAINED_THREADS threads. Run it for every release
-SUSTAINED_THREADS ?= 3
+# top_sustained in survey under Verilator, the release run of the sustained load, on the bench without counters.
+# It stays on one thread, because two and three threads ran no faster in lite and took two and three times the cores
+SUSTAINED_THREADS ?= 1
 SUSTAINED_OUT = $(OUT)-threads$(SUSTAINED_THREADS)
 SUSTAINED_RUN := top_sustained.survey.amber.verilator
 
