@@ -620,8 +620,57 @@ machine. Both passed with 204 checks.
 
 The build keeps ``-O1``. ``--x-assign unique`` costs nothing at run time, because the generated
 code draws no random values after the start, and ``--x-initial unique`` gives the random start.
-Verilator's ``--threads`` was not tried, because continuous integration already runs one job per
-core.
+
+Long runs
+~~~~~~~~~
+
+Continuous integration runs one job per core on testbenches with coverage counters. For the long
+runs you can build the Verilator testbenches without the counters by setting
+``VERILATOR_THREADS=N``, which builds them with ``--threads N`` into a folder of their own
+(``build/make-threadsN``), so that ``make coverage`` never reads these runs. For example::
+
+   make VERILATOR_THREADS=1 build/make-threads1/runs/top_lock.lite.amber.verilator.result
+
+``make sustained-survey`` runs ``top_sustained`` in survey under Verilator on ``amber`` on this
+bench, and is run for every release. ``make test-long`` still runs the same test on the coverage
+bench.
+
+The thread count is fixed when the bench is built. Four lite benches were built from the same sources
+(commit e5f6812), and ``top_track`` (838,268 cycles) ran on each of them one run at a time, with
+``make VERILATOR_THREADS=N build/make-threadsN/runs/top_track.lite.amber.verilator.result`` and, for
+the coverage bench, ``make build/make/runs/top_track.lite.amber.verilator.result``. The shared
+machine's load was 5 to 9. ``top_smoke`` (48,782 cycles) was also run on the threaded benches, but at
+2 to 4 s a run its time is mostly the start, and it showed the same pattern.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Lite testbench
+     - ``top_track``, wall time
+     - Processor time
+     - Cycles per wall second
+   * - Coverage counters, one thread (as in CI)
+     - 77, 79 s
+     - 77, 79 s
+     - 10,800
+   * - No counters, one thread
+     - 48 to 56 s (four runs)
+     - the same
+     - 16,300
+   * - No counters, two threads
+     - 56, 64 s
+     - 113, 128 s
+     - 13,900
+   * - No counters, three threads
+     - 50, 61 s
+     - 151, 172 s
+     - 15,100
+
+Leaving the counters out makes a run 1.6 times faster. Threads make it no faster and take two or
+three times the processor time, so the long runs use one thread and run side by side instead. A
+threaded survey bench was not built. The lite benches without counters took 1,117 s (one thread),
+664 s (two) and 1,196 s (three) of wall time and 1,030 to 1,180 s of processor time to build.
 
 Measured time
 -------------
