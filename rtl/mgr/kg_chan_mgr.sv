@@ -224,10 +224,15 @@ module kg_chan_mgr
   // Frozen window of a reacquisition search, one cycle behind the engine's report
   logic [2:0] window_need;
   sample_n_t window_back;
+  sample_n_t window_back_ahead;
+  logic [2:0] window_need_q;
+  sample_n_t window_back_q;
+  sample_n_t window_back_ahead_q;
   logic frozen_fits;
   logic [ANTENNA_W-1:0] frozen_antenna;
   sample_n_t frozen_last_n0;
   sample_n_t frozen_n0;
+  sample_n_t frozen_base;
   logic window_changed;
 
   always_comb begin
@@ -249,6 +254,22 @@ module kg_chan_mgr
         window_back = SAMPLE_N_W'(3 * SNAPSHOT_SPAN);
       end
     endcase
+    window_back_ahead = window_back + SAMPLE_N_W'(MGR_PREDICT_AHEAD);
+  end
+
+  // Register the window's span
+  // The span and the snapshot count it needs follow the reacquisition settings one cycle late, so that
+  // the subtractions below start from registers on both sides.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_need_q <= 3'd1;
+      window_back_q <= '0;
+      window_back_ahead_q <= SAMPLE_N_W'(MGR_PREDICT_AHEAD);
+    end else begin
+      window_need_q <= window_need;
+      window_back_q <= window_back;
+      window_back_ahead_q <= window_back_ahead;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -258,15 +279,17 @@ module kg_chan_mgr
       frozen_last_n0 <= '0;
       window_changed <= 1'b0;
     end else begin
-      frozen_fits <= acq_banks.frozen_valid && (acq_banks.frozen_snapshots >= window_need);
+      frozen_fits <= acq_banks.frozen_valid && (acq_banks.frozen_snapshots >= window_need_q);
       frozen_antenna <= acq_banks.frozen_antenna;
       frozen_last_n0 <= acq_banks.frozen_last_n0;
       window_changed <= (acq_banks.frozen_last_n0 != frozen_last_n0) || (acq_banks.frozen_antenna != frozen_antenna);
     end
   end
 
+  // Find the window's n0, and the same less the prediction's lead
   always_ff @(posedge clk) begin
-    frozen_n0 <= acq_banks.frozen_last_n0 - window_back;
+    frozen_n0   <= acq_banks.frozen_last_n0 - window_back_q;
+    frozen_base <= acq_banks.frozen_last_n0 - window_back_ahead_q;
   end
 
   // Prediction of a lost channel's code phase, one at a time
@@ -277,7 +300,7 @@ module kg_chan_mgr
   logic predict_reuse;
   logic predict_bounce;
   sample_n_t predict_window;
-  sample_n_t predict_target;
+  sample_n_t predict_base;
   sample_n_t predict_shift;
   sample_n_t predict_ref;
   logic predict_busy;
@@ -332,9 +355,9 @@ module kg_chan_mgr
       predict_reuse <= !predict_wait && frozen_fits && (frozen_antenna == predict_antenna) &&
           (loss_rdata.epoch_sample < frozen_n0);
       predict_window <= frozen_last_n0;
-      predict_target <= frozen_n0;
+      predict_base <= frozen_base;
     end
-    if (predict_decide) predict_shift <= predict_loss.epoch_sample - predict_target + SAMPLE_N_W'(MGR_PREDICT_AHEAD);
+    if (predict_decide) predict_shift <= predict_loss.epoch_sample - predict_base;
   end
 
   // Send a channel that can neither reuse the frozen window nor freeze a complete capture back to wait
@@ -413,37 +436,16 @@ module kg_chan_mgr
   assign cmd.predict_epoch = predict_ref;
   assign cmd.predict_carr_rate = predict_loss.carr_rate;
 
-  // Take the admissions and the last stage's decision
+  // Take the admissions and the decided channel
   logic admit_release;
   logic channel_ok;
-  logic decide_accept;
-  logic decide_error;
-  logic decide_new_gen;
-  logic decide_event;
-  mgr_event_e decide_event_kind;
-  mgr_action_e decide_action;
-  gen_t decide_gen;
-  logic [ANTENNA_W-1:0] decide_antenna;
   channel_t decide_channel;
   index_t decide_index;
-  // Only the channel, operation, codes and settings of the decided command are read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  host_cmd_t s2_cmd;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign admit_release = cmd.admit_release;
   assign handoff_admit = cmd.handoff_admit;
   assign predict_admit = cmd.predict_admit;
-  assign decide_accept = cmd.decide_accept;
-  assign decide_error = cmd.decide_error;
-  assign decide_new_gen = cmd.decide_new_gen;
-  assign decide_event = cmd.decide_event;
-  assign decide_event_kind = cmd.decide_event_kind;
-  assign decide_action = cmd.decide_action;
-  assign decide_gen = cmd.decide_gen;
-  assign decide_antenna = cmd.decide_antenna;
-  assign s2_cmd = cmd.decide_cmd;
-  assign decide_channel = s2_cmd.channel;
+  assign decide_channel = cmd.decide_cmd.channel;
   assign decide_index = index_t'(decide_channel);
   assign channel_ok = int'(decide_channel) < NUM_CHANNELS;
 
@@ -470,16 +472,20 @@ module kg_chan_mgr
 
   assign loss_current = loss_valid && (int'(loss_event.channel) < NUM_CHANNELS) &&
       active_read[loss_index] && (gen_read[loss_index] == loss_event.gen) &&
-      !(decide_new_gen && decide_channel == loss_event.channel);
+      !(cmd.decide_new_gen && decide_channel == loss_event.channel);
 
   assign loss_we = loss_current && reacquire_read[loss_index];
   assign loss_waddr = loss_index;
   assign loss_wdata = '{epoch_sample: loss_event.epoch_sample, carr_rate: loss_event.carr_rate};
 
   // Remember the codes of every started channel
-  assign codes_we = decide_accept && channel_ok && (decide_action == ACTION_START);
+  assign codes_we = cmd.decide_accept && channel_ok && (cmd.decide_action == ACTION_START);
   assign codes_waddr = decide_index;
-  assign codes_wdata = '{pilot_code: s2_cmd.pilot_code, data_code: s2_cmd.data_code, sec_code: s2_cmd.sec_code};
+  assign codes_wdata = '{
+          pilot_code: cmd.decide_cmd.pilot_code,
+          data_code: cmd.decide_cmd.data_code,
+          sec_code: cmd.decide_cmd.sec_code
+      };
 
   // A retry waits for a new capture while its failed window is still the frozen one
   logic retry_wait;
@@ -534,23 +540,23 @@ module kg_chan_mgr
           if (!reacquire[c]) release_pending[c] <= 1'b1;
           else if (!reacq_search[c]) reacq_pending[c] <= 1'b1;
         end
-        if (decide_accept && int'(decide_channel) == c) begin
-          gen[c] <= decide_gen;
-          antenna[c] <= decide_antenna;
-          case (decide_action)
+        if (cmd.decide_accept && int'(decide_channel) == c) begin
+          gen[c] <= cmd.decide_gen;
+          antenna[c] <= cmd.decide_antenna;
+          case (cmd.decide_action)
             ACTION_START: begin
               active[c] <= 1'b1;
               allocated[c] <= 1'b1;
-              reacquire[c] <= s2_cmd.loop_cfg.reacquire;
+              reacquire[c] <= cmd.decide_cmd.loop_cfg.reacquire;
             end
             ACTION_STOP: begin
               active[c] <= 1'b0;
-              if (s2_cmd.op == HOST_CMD_RELEASE) allocated[c] <= 1'b0;
+              if (cmd.decide_cmd.op == HOST_CMD_RELEASE) allocated[c] <= 1'b0;
             end
-            ACTION_SETTINGS: reacquire[c] <= s2_cmd.loop_cfg.reacquire;
+            ACTION_SETTINGS: reacquire[c] <= cmd.decide_cmd.loop_cfg.reacquire;
             default: ;
           endcase
-          if (decide_new_gen) begin
+          if (cmd.decide_new_gen) begin
             reacq_pending[c] <= 1'b0;
             reacq_search[c] <= 1'b0;
             reacq_wait[c] <= 1'b0;
@@ -629,10 +635,10 @@ module kg_chan_mgr
       .lost_kind     (MGR_EVENT_LOST),
       .lost_channel  (loss_event.channel),
       .lost_gen      (loss_event.gen),
-      .decide_valid  (decide_event),
-      .decide_kind   (decide_event_kind),
+      .decide_valid  (cmd.decide_event),
+      .decide_kind   (cmd.decide_event_kind),
       .decide_channel(decide_channel),
-      .decide_gen    (decide_gen),
+      .decide_gen    (cmd.decide_gen),
       .pop           (event_pop),
       .head_valid    (event_valid),
       .head          (event_head),
@@ -648,8 +654,8 @@ module kg_chan_mgr
       error_count <= '0;
       cmd_error_event <= 1'b0;
     end else begin
-      cmd_error_event <= decide_error;
-      if (decide_error && error_count != COUNT_W'(COUNT_MAX)) error_count <= error_count + 1'b1;
+      cmd_error_event <= cmd.decide_error;
+      if (cmd.decide_error && error_count != COUNT_W'(COUNT_MAX)) error_count <= error_count + 1'b1;
     end
   end
 
