@@ -300,7 +300,9 @@ module kg_chan_mgr
   logic predict_reuse;
   logic predict_bounce;
   sample_n_t predict_window;
-  sample_n_t predict_base;
+  localparam int SHIFT_SPLIT = SAMPLE_N_W / 2;
+  logic [SAMPLE_N_W-1:SHIFT_SPLIT] predict_base_high;
+  logic [SHIFT_SPLIT:0] predict_shift_low;
   sample_n_t predict_shift;
   sample_n_t predict_ref;
   logic predict_busy;
@@ -355,9 +357,21 @@ module kg_chan_mgr
       predict_reuse <= !predict_wait && frozen_fits && (frozen_antenna == predict_antenna) &&
           (loss_rdata.epoch_sample < frozen_n0);
       predict_window <= frozen_last_n0;
-      predict_base <= frozen_base;
+      predict_base_high <= frozen_base[SAMPLE_N_W-1:SHIFT_SPLIT];
     end
-    if (predict_decide) predict_shift <= predict_loss.epoch_sample - predict_base;
+
+    // Subtract the low halves as the loss is read, and the high halves with their borrow a cycle later
+    if (predict_read) begin
+      predict_shift_low <= {1'b0, loss_rdata.epoch_sample[SHIFT_SPLIT-1:0]} -
+          {1'b0, frozen_base[SHIFT_SPLIT-1:0]};
+    end
+    if (predict_decide) begin
+      predict_shift <= {
+        predict_loss.epoch_sample[SAMPLE_N_W-1:SHIFT_SPLIT] - predict_base_high -
+            (SAMPLE_N_W - SHIFT_SPLIT)'(predict_shift_low[SHIFT_SPLIT]),
+        predict_shift_low[SHIFT_SPLIT-1:0]
+      };
+    end
   end
 
   // Send a channel that can neither reuse the frozen window nor freeze a complete capture back to wait
