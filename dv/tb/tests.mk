@@ -117,7 +117,7 @@ top_reacq_stop_BENCH := top
 top_reacq_stop_SEEDS := amber
 top_reacq_stop_LONG := 1
 
-# Lock of three channels, a 60 ms outage of every signal, then a narrow search per channel after the return
+# Lock of three channels, a 120 ms outage of every signal, then a narrow search per channel after the return
 TESTS += top_reacq_outage
 top_reacq_outage_BENCH := top
 top_reacq_outage_SEEDS := amber

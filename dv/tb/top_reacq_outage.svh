@@ -7,14 +7,19 @@ if (1) begin : top_reacq_outage
   localparam int LOCK_COUNT = 2;
   localparam int COARSE_BINS = 1;
   localparam int SNAPSHOTS = 1;
-  localparam int OUTAGE_MS = 60;
+  // Hold the signals off for twelve 10 ms dumps, several more than the PLL and FLL detectors take to declare the
+  // loss. A longer outage would need more than the 15 retries the field holds with one snapshot per window.
+  localparam int OUTAGE_MS = 120;
   localparam int LOCK_MS = 200;
   localparam int RELOCK_MS = 300;
   localparam real FINE_BIN_HZ = 62.5;
   localparam int STEPS_PER_MS = 10;
   localparam int SAMPLES_PER_MS = SAMPLE_RATE_HZ / 1000;
   localparam int PASS_SAMPLES = 40_920 / CYCLES_PER_SAMPLE;
-  localparam int NARROW_PASSES = 3 * COARSE_BINS * SNAPSHOTS;
+  localparam int NARROW_BLOCKS = 3;
+  localparam int NARROW_PASSES = NARROW_BLOCKS * COARSE_BINS * SNAPSHOTS;
+  localparam int CAPTURE_PASSES = 80 * SNAPSHOTS;
+  localparam int RETRIES_MAX = 15;
   localparam int HANDOFF_SAMPLES = SAMPLE_RATE_HZ / 100_000;
 
   int satellites[CHANNELS];
@@ -205,15 +210,15 @@ if (1) begin : top_reacq_outage
     return env.edges(0) + 1 - env.antenna_offset[0];
   endfunction
 
-  // Recovery bound after a common outage, T = 160 N + (2k - 1) s + 4 passes plus 10 us of handoff, in samples
+  // Recovery bound after a common outage, T = 160 N + (2k - 1) s + 5 passes plus 10 us of handoff, in samples
   function automatic longint restart_bound();
-    longint passes = 160 * SNAPSHOTS + (2 * CHANNELS - 1) * NARROW_PASSES + 4;
+    longint passes = 160 * SNAPSHOTS + (2 * CHANNELS - 1) * NARROW_PASSES + 5;
     return passes * PASS_SAMPLES + HANDOFF_SAMPLES;
   endfunction
 
   // Windows that start before the return and that a channel may fail on, (R - E) / (80 N passes) + 2
   function automatic int windows_before_return(int channel);
-    return int'((outage_end - loss_sample[channel]) / (80 * SNAPSHOTS * PASS_SAMPLES)) + 2;
+    return int'((outage_end - loss_sample[channel]) / (CAPTURE_PASSES * PASS_SAMPLES)) + 2;
   endfunction
 
   initial if (selected) begin
@@ -243,7 +248,9 @@ if (1) begin : top_reacq_outage
     setup_handoff(1'b1, LOCK_COUNT);
 
     // Cover every window that can start before the return, with the loss in the outage
-    retries = OUTAGE_MS * SAMPLES_PER_MS / (80 * SNAPSHOTS * PASS_SAMPLES) + 2;
+    retries = OUTAGE_MS * SAMPLES_PER_MS / (CAPTURE_PASSES * PASS_SAMPLES) + 2;
+    env.check(retries <= RETRIES_MAX, $sformatf("%0d retries for a %0d ms outage fit REACQ_SEARCH.RETRIES", retries,
+                                                OUTAGE_MS));
     env.write("REACQ_SEARCH", (COARSE_BINS << env.shift("REACQ_SEARCH_COARSE_BINS")) | (SNAPSHOTS << env.shift(
               "REACQ_SEARCH_NONCOH_COUNT")) | (retries << env.shift("REACQ_SEARCH_RETRIES")));
     env.write("REACQ_THRESHOLDS", ((20 * 256) << env.shift("REACQ_THRESHOLDS_T1")) | ((2 * 256) << env.shift(
