@@ -52,6 +52,12 @@ py-model:
 	@mkdir -p $(OUT)/py
 	$(PYTHON) dv/py/kg_b1c_model.py --out $(OUT)/py/kg_b1c_model.json
 
+# Model of the time from a signal's removal to the loss of lock of a locked channel
+.PHONY: loss-time
+loss-time:
+	@mkdir -p $(OUT)/py
+	$(PYTHON) dv/py/loss_time.py --out $(OUT)/py/loss_time.txt
+
 # A 10 ms snapshot capture, then pull-in to lock on the handed-off channel
 TESTS += top_search_lock
 top_search_lock_BENCH := top
