@@ -318,17 +318,19 @@ Tests
        request and that channel is never searched, a RELEASE during the other channel's search
        leaves its result stale, and neither channel restarts or gets a ``RELEASED`` event
    * - ``top_reacq_outage`` (long)
-     - Three locked channels with reacquisition set and ``lock_count`` = 2 lose lock in a 60 ms
+     - Three locked channels with reacquisition set and ``lock_count`` = 2 lose lock in a 120 ms
        outage of every signal, with ``REACQ_SEARCH.RETRIES`` set to cover every window that starts
-       before the return (1 coarse bin, 1 snapshot). Every search in the outage must fail, no channel
+       before the return (1 coarse bin, 1 snapshot). The retry count comes from the recovery
+       section's rule with R - E taken as the outage, 120 / 10 + 2 = 14, and the test fails if it
+       exceeds the field's 15. Every channel must lose lock inside the outage. Every search in the outage must fail, no channel
        may be released, and every channel must be restarted by a narrow search (3 blocks, counted in
        ``ACQ_PASSES``) within a quarter chip of the generator. The Doppler must be within 62.5 Hz
        when the window starts at or after the return, and within the partial-window bound of the
        channel manager's specification (Accuracy of the start) when the window straddles it, with m
        taken from the window's n0 and the return sample. Every restarted channel must then reach
        ``TRACK_LOCKED`` with PLL lock within 300 ms of its restart. The last restart must come
-       within the recovery bound of the channel manager's specification after the return, 179
-       passes plus 10 us (22.4 ms) for k = 3, and no channel may be searched on more windows that
+       within the recovery bound of the channel manager's specification after the return, 180
+       passes plus 10 us (22.5 ms) for k = 3, and no channel may be searched on more windows that
        start before the return than that section allows. Each retry must search a later window than
        the failed one, and every channel lost before a searched window (loss epoch below its n0) and
        not restarted from an earlier one must be searched on it as well. To shorten the pull-in, the

@@ -128,8 +128,6 @@ TESTS += top_reacq_outage
 top_reacq_outage_BENCH := top
 top_reacq_outage_SEEDS := amber
 top_reacq_outage_LONG := 1
-# In lite one channel loses lock 64 ms into the 60 ms outage, after the signals' return
-top_reacq_outage_KNOWN := 1
 
 TESTS += top_mark_stamp
 top_mark_stamp_BENCH := top
