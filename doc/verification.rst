@@ -1310,26 +1310,46 @@ table says otherwise. The wall times were taken on the shared machine under load
      - 43 min, 19 min
    * - ``top_reacq_outage``
      - survey, lite
-     - Known issue. With the partial-window bound and the relock check, lite fails two checks of
-       1,934 on ``amber``. Channel 0 lost lock 64.04 ms into the 60 ms outage, 4 ms after the
-       signals' return, while the other two lost it 28 and 29 ms in. Every restart was within its
-       bound. Channels 1 and 2 restarted from the window with 8.05 ms of signal (two fine bins
-       allowed) and channel 0 from a window after the return, the last 18.54 ms after the return
-       against 22.38 ms. They locked again 55.5, 250.7 and 99.1 ms after their restarts (bound
-       300 ms). In survey, channel 0 restarted from the window with 4.05 ms of signal within its
-       two-bin bound, and channels 1 and 2 restarted 14.93 and 14.54 ms after the return from a
-       window after it. Survey passed all 2,079 checks, with the channels locked again 289.1,
-       234.3 and 163.5 ms after their restarts, so channel 0 came within 11 ms of the bound.
-       The earlier runs, whose tree did not have the asynchronous FIFO change, lost lock 23 to
-       30 ms into the outage on every channel. Whether that change moved the loss has not been
-       checked. Both runs were made side by side
-     - 33 min, 16 min
+     - pass with the 120 ms outage (1,321 checks in survey and 1,535 in lite on ``amber``). In
+       survey the channels lost lock 24.1, 29.2 and 28.1 ms into the outage, and in lite 64.0,
+       29.2 and 28.0 ms in. In survey, channel 0 restarted from the window with 4.04 ms of signal
+       (two fine bins allowed) and channels 1 and 2 from a window after the return, the last
+       14.92 ms after the return against 22.51 ms. In lite every channel restarted from the window
+       with 8.07 ms of signal, the last 9.33 ms after the return. The channels locked again 89.1,
+       74.3 and 73.5 ms after their restarts in survey and 94.8, 80.7 and 19.1 ms in lite (bound
+       300 ms). With the 60 ms outage before, lite failed because its channel 0 lost lock 4 ms
+       after the signals' return
+     - 17 min, 30 min
 
 With the check of each restart's start against the generator added, ``top_reacq`` passed in lite on
 ``amber`` with the channel manager before the shared frozen window (2,849 checks, 159 M cycles,
 39 min) and with the manager that shares it (1,992 checks, 105 M cycles, 17 min).
 ``top_reacq_stop`` also passed in lite on the latter (368 checks, 70 M cycles, 18 min). Neither test
 has been run in survey on these changes.
+
+The outage of ``top_reacq_outage`` is 120 ms, because the loop engine's specification gives the
+loss detector's rules but no bound on the time to a loss. While the signal is absent the PLL and FLL
+averages are noise, so the loss falls on a random dump, and the code lock detector clears only when
+the C/N0 estimate has decayed below ``cn0_lock_min``. ``make loss-time`` models the detector rules
+for a channel locked at 45 dB-Hz with ``lock_count`` = 2 and ``cn0_lock_min`` = 30 dB-Hz on 10 ms
+dumps (100,000 trials, the outage starting anywhere in a dump).
+
+=================  ==========  =============  ===========  ===================  ===================
+loss decided by    median      99 %           longest      still locked at      still locked at
+                                                           60 ms                120 ms
+=================  ==========  =============  ===========  ===================  ===================
+all detectors      34 ms       86 ms          160 ms       7.1 %                0.08 %
+code lock alone    373 ms      493 ms         647 ms       100 %                100 %
+=================  ==========  =============  ===========  ===================  ===================
+
+The 60 ms outage therefore left about one channel in 14 locked at the return, which is what lite's
+channel 0 did. A longer outage cannot be tested with one snapshot per window, because the retries
+that the recovery section asks for, (R - E) / (80 x N passes) + 2, pass the field's maximum of 15
+once R - E exceeds 130 ms. The recovery section of the channel manager's specification does not
+cover two cases that follow from this. A channel that loses lock after the return adds its own
+detection delay to T, and an outage with R - E above 13 x 80 x N passes can release channels
+before the return. The test's bound on the last restart therefore holds only for channels that
+lost lock inside the outage, which the test checks.
 
 The ``top_sustained`` runs of the table above were made under the simulator on ``amber`` with the
 load of "Sustained correlation", on commit 0e2e1a4, after the tracking ring's FIFO was made deep
@@ -1545,11 +1565,30 @@ between 12 and 25 on its eight cores.
      - 078be8a
      - stopped unfinished after 13 M and 15 M cycles with no failed check
      - 
+   * - ``top_reacq``
+     - survey
+     - 9b65d54
+     - pass, 1,804 checks in 91.7 M cycles
+     - 2,271 s, 1,367 s
+   * - ``top_reacq_outage``
+     - lite
+     - f1a6732
+     - pass with the 120 ms outage, 1,535 checks in 102.8 M cycles
+     - 1,786 s, 937 s
+   * - ``top_reacq_outage``
+     - survey
+     - f1a6732
+     - pass with the 120 ms outage, 1,321 checks in 79.9 M cycles
+     - 1,036 s, 1,035 s
    * - ``top_sync_retry``
      - lite
      - 078be8a
      - stopped unfinished at 80 ms of sample time with no failed check
      - 
+
+Commits 9b65d54 and f1a6732 have the design RTL of 078be8a and differ from it only in the channel
+manager's job checkers and in the tests. The reacquisition runs on them were made two at a time,
+with a load of 6 to 16 on the eight cores.
 
 Not run on these changes:
 ``top_sync_gen`` and ``top_side_peak`` in survey, ``top_sync_retry`` in survey, ``acq_busy_target``
