@@ -186,9 +186,9 @@ if (1) begin : top_reacq
     done = 0;
     for (int ms = 0; ms < LOSS_MS && done < CHANNELS; ms++) begin
       env.samples(SAMPLE_RATE_HZ / 1000);
+      take_events();
       watch_records();
       env.drain(1'b0);
-      take_events();
       done = 0;
       foreach (satellites[c]) done += lost[c] && lost_in_record[c];
     end
@@ -199,12 +199,14 @@ if (1) begin : top_reacq
     end
 
     // Search every channel, then restart or release it
+    // Events are taken ahead of the records of each millisecond, because a restarted channel's first record can
+    // arrive in the same millisecond as its STARTED event and would otherwise be checked against the old generation.
     done = 0;
     for (int ms = 0; ms < SEARCH_MS && done < CHANNELS; ms++) begin
       env.samples(SAMPLE_RATE_HZ / 1000);
+      take_events();
       watch_relock();
       env.drain(1'b0);
-      take_events();
       check_starts();
       done = 0;
       foreach (satellites[c]) done += restarted[c] || released[c];
@@ -223,9 +225,9 @@ if (1) begin : top_reacq
       foreach (satellites[c]) done += !restarted[c] || (relocked[c] && start_checked[c]);
       if (done == CHANNELS) break;
       env.samples(SAMPLE_RATE_HZ / 1000);
+      take_events();
       watch_relock();
       env.drain(1'b0);
-      take_events();
       check_starts();
       if (ms % 20 == 19) $display("[%0d] %0d ms after the searches: %0d of %0d channels locked again or released",
                                   env.cycle, ms + 1, done, CHANNELS);
