@@ -1577,17 +1577,30 @@ between 12 and 25 on its eight cores.
      - 1,786 s, 937 s
    * - ``top_reacq_outage``
      - survey
-     - f1a6732
+     - ded5a02
      - pass with the 120 ms outage, 1,321 checks in 79.9 M cycles
      - 1,036 s, 1,035 s
+   * - ``top_reacq_stop``
+     - survey
+     - ded5a02
+     - pass, 302 checks in 68.7 M cycles
+     - 1,171 s, 1,220 s
+   * - ``top_reacq``
+     - lite
+     - 106c547
+     - fail, stopped after 112.7 M cycles. The testbench checked channel 1's first record on its
+       new generation before it took the channel's ``STARTED`` event, so it failed that record and
+       every later measurement of the channel (189 errors). The test now takes the events ahead of
+       the records of each millisecond
+     - 724 s, 745 s
    * - ``top_sync_retry``
      - lite
      - 078be8a
      - stopped unfinished at 80 ms of sample time with no failed check
      - 
 
-Commits 9b65d54 and f1a6732 have the design RTL of 078be8a and differ from it only in the channel
-manager's job checkers and in the tests. The reacquisition runs on them were made two at a time,
+Commits 9b65d54, f1a6732, ded5a02 and 106c547 have the design RTL of 078be8a and differ from it only
+in the channel manager's job checkers and in the tests. The reacquisition runs on them were made two at a time,
 with a load of 6 to 16 on the eight cores.
 
 Not run on these changes:
