@@ -1731,6 +1731,11 @@ between 12 and 25 on its eight cores.
      - pass with the events taken first, 2,694 checks in 147.3 M cycles. The restarted channels
        locked again 75 to 255 ms after their restarts
      - 1,310 s, 1,173 s
+   * - ``top_reacq``
+     - survey
+     - f50796e
+     - pass with the events taken first, 1,804 checks in 91.7 M cycles, as in the run above
+     - 1,247 s, 1,196 s
    * - ``top_sync_retry``
      - lite
      - 078be8a
