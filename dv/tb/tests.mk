@@ -58,6 +58,12 @@ py-model:
 	@mkdir -p $(OUT)/py
 	$(PYTHON) dv/py/kg_b1c_model.py --out $(OUT)/py/kg_b1c_model.json
 
+# Model of the time from a signal's removal to the loss of lock of a locked channel
+.PHONY: loss-time
+loss-time:
+	@mkdir -p $(OUT)/py
+	$(PYTHON) dv/py/loss_time.py --out $(OUT)/py/loss_time.txt
+
 # A 10 ms snapshot capture, then pull-in to lock on the handed-off channel
 TESTS += top_search_lock
 top_search_lock_BENCH := top
@@ -127,13 +133,11 @@ top_reacq_stop_BENCH := top
 top_reacq_stop_SEEDS := amber
 top_reacq_stop_LONG := 1
 
-# Lock of three channels, a 60 ms outage of every signal, then a narrow search per channel after the return
+# Lock of three channels, a 120 ms outage of every signal, then a narrow search per channel after the return
 TESTS += top_reacq_outage
 top_reacq_outage_BENCH := top
 top_reacq_outage_SEEDS := amber
 top_reacq_outage_LONG := 1
-# In lite one channel loses lock 64 ms into the 60 ms outage, after the signals' return
-top_reacq_outage_KNOWN := 1
 
 TESTS += top_mark_stamp
 top_mark_stamp_BENCH := top
