@@ -1736,6 +1736,14 @@ between 12 and 25 on its eight cores.
      - f50796e
      - pass with the events taken first, 1,804 checks in 91.7 M cycles, as in the run above
      - 1,247 s, 1,196 s
+   * - ``top_reacq_outage``
+     - lite
+     - 5b8845f
+     - pass with the 120 ms outage on the release design, 1,678 checks in 111.1 M cycles. The
+       channels lost lock 29.0, 24.2 and 23.0 ms into the outage and were restarted from a window
+       after the return, the last 14.33 ms after it (bound 22.51 ms). They locked again 84.8, 90.7
+       and 29.1 ms after their restarts
+     - 978 s, 1,062 s
    * - ``top_sync_retry``
      - lite
      - 078be8a
@@ -1744,7 +1752,9 @@ between 12 and 25 on its eight cores.
 
 Commits 9b65d54, f1a6732, ded5a02, 106c547 and f50796e have the design RTL of 078be8a and differ from it only
 in the channel manager's job checkers and in the tests. The reacquisition runs on them were made two at a time,
-with a load of 6 to 16 on the eight cores.
+with a load of 6 to 20 on the eight cores. Commit 5b8845f has the design RTL of the ``final-rtl``
+tag (aa13537). On it the testbench found antenna 0's sample n to be generator sample n + 8 in lite,
+where the earlier tree gave n + 7, so the noise and the lock times differ from the earlier lite run.
 
 Not run on these changes:
 ``top_sync_gen`` and ``top_side_peak`` in survey, ``top_sync_retry`` in survey, ``acq_busy_target``
