@@ -1744,6 +1744,15 @@ between 12 and 25 on its eight cores.
        after the return, the last 14.33 ms after it (bound 22.51 ms). They locked again 84.8, 90.7
        and 29.1 ms after their restarts
      - 978 s, 1,062 s
+   * - ``top_reacq_outage``
+     - survey
+     - 5b8845f
+     - fail, 6 of 2,103 checks, in 134.3 M cycles. Up to channel 0's relock the run matched the
+       earlier survey run, which ended there. Channel 0, restarted 4.92 ms after the return from the
+       window with 4.04 ms of signal and locked again 89.1 ms later, lost lock again about 40 ms
+       after that relock with the signals present. Its reacquisition passed and restarted it, and it
+       lost lock once more about 120 ms after that restart. The test is registered as a known issue
+     - 1,569 s, 1,567 s
    * - ``top_sync_retry``
      - lite
      - 078be8a
