@@ -1450,7 +1450,9 @@ table says otherwise. The wall times were taken on the shared machine under load
        with 8.07 ms of signal, the last 9.33 ms after the return. The channels locked again 89.1,
        74.3 and 73.5 ms after their restarts in survey and 94.8, 80.7 and 19.1 ms in lite (bound
        300 ms). With the 60 ms outage before, lite failed because its channel 0 lost lock 4 ms
-       after the signals' return
+       after the signals' return. On the release design lite passed again and survey failed,
+       because a restarted channel lost lock after its relock (see "Long runs of the last
+       changes"), so the test is a known issue
      - 17 min, 30 min
 
 With the check of each restart's start against the generator added, ``top_reacq`` passed in lite on
