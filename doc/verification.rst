@@ -1553,7 +1553,9 @@ table says otherwise. The wall times were taken on the shared machine under load
        with 8.07 ms of signal, the last 9.33 ms after the return. The channels locked again 89.1,
        74.3 and 73.5 ms after their restarts in survey and 94.8, 80.7 and 19.1 ms in lite (bound
        300 ms). With the 60 ms outage before, lite failed because its channel 0 lost lock 4 ms
-       after the signals' return
+       after the signals' return. On the release design lite passed again and survey failed,
+       because a restarted channel lost lock after its relock (see "Long runs of the last
+       changes"), so the test is a known issue
      - 17 min, 30 min
 
 With the check of each restart's start against the generator added, ``top_reacq`` passed in lite on
@@ -1839,6 +1841,23 @@ between 12 and 25 on its eight cores.
      - f50796e
      - pass with the events taken first, 1,804 checks in 91.7 M cycles, as in the run above
      - 1,247 s, 1,196 s
+   * - ``top_reacq_outage``
+     - lite
+     - 5b8845f
+     - pass with the 120 ms outage on the release design, 1,678 checks in 111.1 M cycles. The
+       channels lost lock 29.0, 24.2 and 23.0 ms into the outage and were restarted from a window
+       after the return, the last 14.33 ms after it (bound 22.51 ms). They locked again 84.8, 90.7
+       and 29.1 ms after their restarts
+     - 978 s, 1,062 s
+   * - ``top_reacq_outage``
+     - survey
+     - 5b8845f
+     - fail, 6 of 2,103 checks, in 134.3 M cycles. Up to channel 0's relock the run matched the
+       earlier survey run, which ended there. Channel 0, restarted 4.92 ms after the return from the
+       window with 4.04 ms of signal and locked again 89.1 ms later, lost lock again about 40 ms
+       after that relock with the signals present. Its reacquisition passed and restarted it, and it
+       lost lock once more about 120 ms after that restart. The test is registered as a known issue
+     - 1,569 s, 1,567 s
    * - ``top_sync_retry``
      - lite
      - 078be8a
@@ -1847,7 +1866,9 @@ between 12 and 25 on its eight cores.
 
 Commits 9b65d54, f1a6732, ded5a02, 106c547 and f50796e have the design RTL of 078be8a and differ from it only
 in the channel manager's job checkers and in the tests. The reacquisition runs on them were made two at a time,
-with a load of 6 to 16 on the eight cores.
+with a load of 6 to 20 on the eight cores. Commit 5b8845f has the design RTL of the ``final-rtl``
+tag (aa13537). On it the testbench found antenna 0's sample n to be generator sample n + 8 in lite,
+where the earlier tree gave n + 7, so the noise and the lock times differ from the earlier lite run.
 
 Not run on these changes:
 ``top_sync_gen`` and ``top_side_peak`` in survey, ``top_sync_retry`` in survey, ``acq_busy_target``
