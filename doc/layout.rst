@@ -286,11 +286,9 @@ Full survey build
 
 ``make synth`` synthesizes the full survey build at the slow corner against the 3,055 ps clock, and
 ``tools/synth_report.py`` gives the worst slack of each unit from its log. The figures below come
-from a run on commit fd49fb6, whose design RTL is that of this release tree, with two threads on a
-loaded machine. The clock is met with 84.2 ps to spare and no failing endpoint, with 1,259,888
-cells (323,318 registers) and 320,566 um\ :sup:`2`. Synthesis's own layout estimate leaves only
-2 ps to spare, against 143 ps in the earlier run on commit d3c89f5, which met the clock by 46.1 ps
-with the manager's move check closest.
+from a run on commit a6d7989 with two threads, in 465 s wall on a loaded machine. The clock is met
+with 98.5 ps to spare and no failing endpoint, with 1,261,377 cells (323,489 registers) and
+320,711 um\ :sup:`2`. Synthesis's own layout estimate leaves 46 ps to spare.
 
 .. list-table::
    :header-rows: 1
@@ -300,50 +298,101 @@ with the manager's move check closest.
      - Worst slack (ps)
      - Endpoint
    * - ``u_loop``
-     - 84.2
-     - ``u_track.u_filter.pll_accel_scaled[46]``, from ``pll_accel_lower``
+     - 98.5
+     - ``divide_den[39]``, from ``phase``
    * - ``u_mgr``
-     - 92.6
+     - 145.9
      - ``predict_shift[47]``, from ``predict_target``
-   * - ``u_acq``
-     - 229.5
-     - ``u_backend.u_tracker.mean_high[31]``
    * - ``u_meas``
-     - 250.3
-     - ``remainder[31]``
-   * - ``u_lanes``
-     - 306.8
-     - ``u_replica.line[0][56]``
+     - 196.8
+     - ``aligned_epoch[47]``
    * - ``u_dma``
-     - 400.3
+     - 237.9
      - ``g_ring[0].u_ring.level[6]``
+   * - ``u_lanes``
+     - 321.8
+     - ``u_nco.state_q[0][188]``
+   * - ``u_acq``
+     - 323.8
+     - ``u_backend.u_tracker.peak_high[31]``
    * - ``u_front``
-     - 824.5
-     - ``u_decimator.product_i[3][14]``
-   * - ``u_regs``
-     - 1,250.9
-     - ``handoff_cfg[74]``
-   * - ``u_codegen``
-     - 1,342.8
-     - ``secondary_word[7]``
+     - 838.4
+     - ``u_decimator.product_i[2][14]``
    * - ``u_sync``
-     - 1,432.0
+     - 1,047.4
      - ``u_stream.buffer[30]``
+   * - ``u_regs``
+     - 1,121.7
+     - ``reacq_cfg[24]``
+   * - ``u_codegen``
+     - 1,282.8
+     - ``secondary_word[3]``
    * - Top-level ports
-     - 1,572.7
-     - ``m_axi_wdata[15]``
+     - 1,576.9
+     - ``m_axi_wdata[34]``
    * - Core glue
-     - 2,636.5
+     - 2,456.9
      - ``codegen_ready_q``
 
-The manager's closest path is new: the reacquisition prediction's shift of its reference sample to
-the frozen window's n0, a 48-bit sum of three terms in one stage. The loop filter's scaled
-acceleration had 219 ps and more in earlier runs and did not change, which shows again how far the
-results of an unchanged unit move between runs.
+Synthesis margin
+~~~~~~~~~~~~~~~~
 
-The run on the commit before these changes (5569b39) met the clock by 7.8 ps. Five groups of
-paths came within 50 ps of the clock there or in a trial run, and four were shortened in the RTL
-without a change of latency or of any result:
+Every unit must meet the clock with at least 50 ps to spare, in the full survey build and in the
+reduced build with its units kept. The reduced build is synthesized here with the command, script
+and units of the first step of ``make pnr``. The results of a unit move between runs even where
+its text does not change, by up to 165 ps, because any change of the text makes synthesis draw the
+cells anew. Several of the paths below were built as chains of full adders, which is how synthesis
+builds a sum that it takes to have time to spare.
+
+On commit 9b65d54 the reduced build missed the clock by 356.8 ps. The paths below were shortened in
+the RTL, in commits 102e3a5 to a6d7989, without a change of latency or of any result that the
+specifications define. The slack of each is from the run that found it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Path
+     - Slack found
+     - Change
+   * - DMA write address (``m_axi_awaddr``, from a ring's ``alloc_index``)
+     - -356.8 ps, reduced build
+     - Synthesis had shared one adder of base and index among the rings, behind the writer's choice
+       of ring. Each ring now registers its head address from the index of the cycle before. The
+       address is stale only in the cycle after a take, in which the writer takes nothing because
+       its AW is outstanding (assertion ``a_take_spaced`` of ``kg_dma_ring_chk``). A write of
+       ``base`` reaches the address a cycle late, which the rule of ``doc/spec/dma.rst`` that
+       ``base`` changes only while the ring is stopped allows.
+   * - Peak tracker entries (``entries``, from ``candidate.doppler``)
+     - -115.7 ps, 194 endpoints, reduced build
+     - The code and Doppler steps are compared with fixed bands instead of taking their magnitude
+       first. The Doppler step is formed on 10 bits, which hold every difference of two Dopplers of
+       the search grid (-136 to 119 fine bins). Assertion ``a_doppler_in_range`` of
+       ``kg_acq_tracker_chk`` holds every entry to that range.
+   * - Loop filter acceleration (``pll_accel_scaled``, from ``pll_accel_lower``)
+     - -111.3 ps, reduced build
+     - The two parts of the product are scaled to 10 ms apart at step 4 and joined with the FLL
+       term in one sum at step 5.
+   * - Subcarrier loop gain (``sll_product``, from the divider's quotient)
+     - +62.7 ps, reduced build
+     - The product is taken by the two bytes of the gain at step 11. At step 12 the two parts, the
+       10 ms scaling and the old offset are added in one sum, with the offset added above the
+       4-bit shift so that the truncated result is unchanged.
+   * - Loop filter aiding (``aid_high_lower``, from the item's command)
+     - +44.3 ps, reduced build
+     - The aiding rate, which is the command's rate for a new channel, is registered at step 10
+       beside ``carr_rate``, so that its choice no longer fans out to every product bit at step 11.
+
+On a6d7989 the reduced build misses the clock only in the manager, by 50.7 ps at ``frozen_n0``
+(the frozen window's last n0 less the window length that the reacquisition setting picks, a 48-bit
+subtraction) and by 7.1 ps at ``predict_shift``. Both are in ``rtl/mgr/kg_chan_mgr.sv`` and were
+left as they are here. Every other unit has 130.8 ps or more, the closest being the loop divider's
+``remainder``. In the full build the manager has 145.9 ps (``predict_shift``) and 170.5 ps
+(``frozen_n0``).
+
+An earlier run on commit 5569b39 met the clock by 7.8 ps. Five groups of paths came within 50 ps
+of the clock there or in a trial run, and four were shortened in the RTL without a change of
+latency or of any result. The slack after each change is that of a run on commit fd49fb6.
 
 * Lane NCO chip offset (+7.8 ps) and carrier products (+40.3 ps). Each rate factor is multiplied
   in two halves by each lateness nibble, and the phase sums are added in two parts split at the
@@ -361,8 +410,8 @@ The channel manager's move check (``s1_move_ahead``, +30.3 ps before, +46.1 ps o
 rebuilt from an 8-bit subtraction and a compare of the upper bits, and it is no longer among the
 closest paths (``doc/spec/mgr.rst``, Timing).
 
-The cells grew by about 21,000 (1.7 %) against the earlier run and the registers by 8,800, nearly
-all in the lanes. There the NCO's command registers show 241 bits per slot against 139 before,
+On fd49fb6 the cells had grown by about 21,000 (1.7 %) against 5569b39 and the registers by 8,800,
+nearly all in the lanes. There the NCO's command registers show 241 bits per slot against 139 before,
 which the few registers added by the changes do not explain. The cause was not traced.
 
 Known limits
