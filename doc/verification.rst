@@ -426,7 +426,7 @@ Invariants and corner cases
    * - A blanking threshold written inside a sample
      - ``fe_blank_runtime``
    * - A one-cycle reset of either side of a sample FIFO in the last cycles of a flush handshake
-     - ``fe_reset_tail``, ``kg_async_fifo_flush_free``
+     - ``fe_reset_tail``, ``kg_async_fifo_flush_free`` (the power-up handshake only)
    * - A push into a full job queue
      - ``mgr_job_refuse``, ``top_job_queue``
    * - A code epoch on the measurement sample
@@ -502,9 +502,13 @@ whole testbench from random values. A test can also set these variables:
      - Files made before the run and plusargs of the run, with ``%`` standing for the build
    * - ``<test>_BUILDS``
      - Builds of the test, if fewer than those of its testbench
-   * - ``<test>_CI_BUILDS_<simulator>``
+   * - ``<test>_CI_BUILDS_<simulator>``, ``<bench>_CI_BUILDS_<simulator>``
      - Builds that ``make test`` runs under that simulator, or ``none``. The test's other builds
-       under that simulator run in ``make test-long``
+       under that simulator run in ``make test-long``. A test's setting takes precedence over its
+       testbench's
+   * - ``<test>_CI_SEEDS_<simulator>``
+     - Seeds that ``make test`` runs under that simulator. The test's other seeds under that
+       simulator run in ``make test-long``
    * - ``<test>_FOUR_STATE := 1``
      - The simulator starts the design from unknown values instead of random two-state ones.
        Verilator runs stay two-state
@@ -521,8 +525,8 @@ The make targets are these:
      - Every test that is not long, on each of its seeds, in each of its CI builds under both
        simulators
    * - ``make test-long``
-     - The long tests, the runs left out of ``make test`` by ``<test>_CI_BUILDS_<simulator>``, and
-       the top-level tests on their third seed (``cedar``)
+     - The long tests, the runs left out of ``make test`` by the ``CI_BUILDS`` and ``CI_SEEDS``
+       variables, and the top-level tests on their third seed (``cedar``)
    * - ``make test-NAME``
      - One test on its seeds
    * - ``make benches``
@@ -530,7 +534,8 @@ The make targets are these:
    * - ``make list-tests``
      - Lists the tests with their testbench, builds and seeds
 
-Tests with random stimulus run on a second seed (``birch``) in ``make test``. The tests that run for
+Tests with random stimulus run on a second seed (``birch``) in ``make test``, except for the
+Verilator runs that "Continuous integration" lists. The tests that run for
 millions of cycles (``lane_full_scale``, ``top_lock`` and ``top_sustained``) stay on ``amber`` in
 ``make test-long``.
 
@@ -543,16 +548,17 @@ does not build, a run that crashes or ends without its closing line, a coverage 
 registered, a mutant that survives and is not listed in ``dv/mutants/open.tsv``, and a proof that
 does not pass. It runs with an empty ``HOME``.
 
-``make test`` keeps every unit test in both builds under both simulators and every top-level test in
-both builds in the simulator. A few testbenches run for minutes under Verilator where the simulator
-takes seconds, and their Verilator runs are left to ``make test-long``:
+``make test`` runs every test that is not long in both builds in the simulator. Under Verilator it
+runs the unit tests in lite (the front end's in survey too), the acquisition engine's in the reduced
+build and the top-level tests in lite. The Verilator runs below are left to ``make test-long``, because
+continuous integration must stay within 180 minutes of processor time:
 
 .. list-table::
    :header-rows: 1
    :widths: 35 20 45
 
    * - Tests
-     - Verilator builds in ``make test-long``
+     - Verilator runs in ``make test-long``
      - Reason
    * - Acquisition engine (``acq_*``)
      - survey, lite
@@ -562,11 +568,18 @@ takes seconds, and their Verilator runs are left to ``make test-long``:
      - survey, lite
      - The testbench takes nine minutes of processor time to build, and each run takes a second. The
        engine's tests in the reduced build run the back end under Verilator
-   * - ``mgr_reacq_all``, ``mgr_reacq_capture``, ``mgr_reacq_share``, ``mgr_reacq_retry``
+   * - Every other unit test but the front end's
      - survey
-     - 85 to 180 s of processor time a run, 16 minutes in all. Their lite runs stay in ``make test``,
-       and the coverage of ``make test`` without the survey runs was computed from the last run's
-       counts as unchanged (every cover point hit, the same line and branch totals)
+     - The survey testbenches take 25 minutes of processor time to build (the code generator's 8.5)
+       and their runs 11. The lite build keeps every unit under Verilator and the simulator runs
+       survey. The front end keeps its survey runs, because its two-antenna complex input exists in
+       survey only
+   * - ``mgr_reacq_all``, ``mgr_reacq_share``, ``mgr_reacq_retry``
+     - lite on ``birch``
+     - 45 to 80 s a run. ``amber`` stays, and the simulator runs both seeds in both builds
+   * - ``codegen_fetch_sweep_w``, ``codegen_fetch_sweep_p``, ``codegen_fetch_period``
+     - lite on ``birch``
+     - 20 to 45 s a run. ``amber`` stays, and the simulator runs both seeds in both builds
    * - ``top_search_absent``, ``top_job_queue``
      - survey, lite
      - 300 to 510 s a run, most of it spent on a 10 ms snapshot capture
@@ -576,15 +589,46 @@ takes seconds, and their Verilator runs are left to ``make test-long``:
    * - ``top_raw``
      - survey, lite
      - 50 to 90 s a run, on two seeds
+   * - ``top_track``, ``top_reset``, ``top_random_init``, ``top_pps``, ``top_blanking``
+     - lite on ``birch``
+     - 70 to 125 s a run. ``amber`` stays, and the unit tests of the loop and lane, every unit's
+       reset test, the timing tests and the front end's blanking tests run under Verilator on both
+       seeds
    * - Every other top-level test
      - survey
-     - The survey top takes 21 minutes of processor time to build and its runs 12 minutes, a fifth of
-       the CI's processor time
+     - The survey top takes 21 minutes of processor time to build and its runs 12 minutes
 
-Under Verilator, ``make test`` keeps the top-level tests that have found faults that only Verilator
-showed (``top_track``, ``top_reset`` and ``top_random_init``) on both seeds, together with the short
-top-level tests, in lite. The run times in the table are wall seconds from a full run on a
-loaded 8-core machine.
+Every unit and every top-level test that ran under both simulators in ``make test`` before these cuts
+still does. The times of the rows for the survey unit tests and for the runs on ``birch`` are
+processor time from the run of ``.ci/run`` on commit 8310113 (see "Measured time"). Those of the
+acquisition engine's and the top-level tests in ``make test-long`` are wall seconds from an earlier
+full run on the loaded machine.
+
+The Verilator runs that ``make test`` keeps were checked for coverage the way ``make coverage`` does
+it. Their 192 coverage files from the run on commit 8310113 were merged with ``verilator_coverage``
+and read with ``dv/cov/report.py``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Verilator runs of ``make test``
+     - Lines
+     - Branches
+     - Cover points hit
+   * - Before the cuts, 322 runs
+     - 5,059 of 5,144 (98.3 %)
+     - 1,760 of 1,800 (97.8 %)
+     - 57 of 57
+   * - After the cuts, 192 runs
+     - 5,047 of 5,144 (98.1 %)
+     - 1,753 of 1,800 (97.4 %)
+     - 57 of 57
+
+The 12 lines that only the survey unit runs reached are the second antenna of the raw capture, the
+QMBOC taps of the lane replica, a wrap of the secondary index in the lane's NCO and the register
+file's tie-offs for a build without timing ports. The simulator still runs them in ``make test``, and
+Verilator in ``make test-long``.
 
 Every testbench build and every run writes its wall and processor seconds to ``time.txt`` beside its
 log and prints them on its closing line. The test targets add them up, and ``make ci`` prints the
@@ -622,6 +666,13 @@ The build keeps ``-O1``. ``--x-assign unique`` costs nothing at run time, becaus
 code draws no random values after the start, and ``--x-initial unique`` gives the random start.
 Verilator's ``--threads`` was not tried, because continuous integration already runs one job per
 core.
+
+Verilator joins the generated C++ into as many files as the build has jobs (``--output-groups``
+follows ``-j``), so each testbench compiles as two large files. The lite code-generator testbench,
+whose 65 MB of C++ make it the slowest unit build, was built twice side by side without ccache and
+with one compile job each, joined into two files (as in use) and into 16. The builds took 484 s and
+463 s of processor time on the loaded machine (load 17 to 29). A difference of 4 % is within the
+noise of such a machine, so the build keeps the default.
 
 Measured time
 -------------
@@ -663,10 +714,63 @@ passed in 3,607 s of wall time, on commit 8310113. The table gives its steps.
 ``make ci`` therefore took about 230 minutes of processor time, more than the 180 minutes that
 keep a 2-core machine within the 120 minutes of its limit. Processor time grows when the machine is
 oversubscribed, so part of this is load, but the figure was not measured on a machine of its own.
-After the run, the survey Verilator runs of ``mgr_reacq_all``, ``mgr_reacq_capture``,
-``mgr_reacq_share`` and ``mgr_reacq_retry`` (958 s of processor time in that run) moved to ``make
-test-long``, which leaves about 214 minutes by the run's own time files. That figure is computed,
-not measured, and it is still above 180 minutes.
+
+Since that run, the Verilator runs in the table of "Continuous integration" have moved to ``make
+test-long``. The table below gives the processor minutes of each step in that run, and the same
+run's figures for the run lists before and after the move. The last two columns are computed from
+the run's ``time.txt`` files for the builds and runs that each list holds, not measured. The 1.8
+minutes of ``make test`` outside the time files (make itself and the model scripts that write the
+acquisition plans and loop bounds, which keep no time file) and the steps other than ``make test`` are taken as they were
+measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 31 23 23 23
+
+   * - Step
+     - Measured, commit 8310113
+     - Before the move, from that run's files
+     - After the move, from that run's files
+   * - ``make test``, testbench builds
+     - 70.6 (63 builds)
+     - 70.6 (63 builds)
+     - 45.2 (51 builds)
+   * - ``make test``, runs
+     - 130.6 (737 runs)
+     - 114.7 (730 runs)
+     - 90.3 (600 runs)
+   * - ``make test``, outside the time files
+     - 1.8
+     - 1.8
+     - 1.8
+   * - ``make lint``, ``make coverage``, ``make elab``
+     - 0.4
+     - 0.4
+     - 0.4
+   * - ``make mutants``
+     - 8.5
+     - 8.5
+     - 8.5
+   * - ``make formal``
+     - 18.4
+     - 18.4
+     - 18.4
+   * - ``make ci``
+     - 230
+     - 214
+     - 165
+
+The "before" list is that of commit 9b65d54, whose survey Verilator runs of ``mgr_reacq_all``,
+``mgr_reacq_capture``, ``mgr_reacq_share`` and ``mgr_reacq_retry`` (958 s) had already moved. The
+move saves 25.4 minutes of Verilator builds, 11.3 minutes of survey unit runs under Verilator,
+8.4 minutes of top-level runs on ``birch`` and 4.6 minutes of unit runs on ``birch``. The 165
+minutes leave 15 minutes, about a tenth, for a more heavily loaded machine. A full ``.ci/run`` with the
+new lists has not been run here.
+
+The Verilator runs that ``make test`` now keeps of the manager and code-generator tests, 28 runs in
+lite, were made with ``make -j2`` in a tree with these changes on the loaded machine (load 20 to 32).
+All passed, in 404 s of processor time against 426 s for the same runs in the run on commit 8310113.
+Their testbenches took 102 s (manager) and 471 s (code generator) to build, against 77 s and 513 s.
 
 Mutants
 -------
@@ -721,14 +825,17 @@ The rows that needed new checks, and the rows that are not killed, are these:
        runs four-state in the simulator (``loop_stream_FOUR_STATE``) and fails any record with an
        unknown bit. It catches the row in lite only, because in survey the extra write falls outside
        the record
-   * - M42
+   * - M43
      - ``fe_reset_tail``
-     - Added by hand with the FIFO's flush fix rather than drawn. The read side raises a flush
-       request without waiting for the last acknowledgment to be seen low, which is the fault the
-       fix removed. Samples from two streams come out together after a core reset in the tail of
-       a handshake, and ``a_rd_request_fresh`` fires
+     - Added by hand with the FIFO's reset-clean handshake rather than drawn, in place of M42. A
+       read-side flush raises its request without waiting for the last acknowledgment to be seen
+       low. An antenna 0 reset in the tail of a core reset's handshake, or of an earlier antenna 0
+       flush, flushes antenna 1's core side in the tail of its handshake, and ``a_rd_request_fresh``
+       fires in survey. No stale sample reaches the slot bus in that test,
+       because the write side stays busy while it sees the read side's flush
 
-Row M16 left the table because the reworked channel manager no longer has its line. Rows M31 to M36
+Row M16 left the table because the reworked channel manager no longer has its line, and row M42
+because the reset-clean FIFO handshake no longer has its line. Rows M31 to M36
 were drawn for the acquisition engine and the secondary-code synchronizer, and rows M37 to M40 for the
 timing unit, the dump records and the run-time blanking threshold. The runner counts a mutant as
 killed when a run prints an error line or a closing count with a failure, or when the watchdog fires.
@@ -793,21 +900,22 @@ other than the followed one the other value.
        read in its place with its data (``a_watch_order``), with pointer and storage invariants that
        help the prover
      - unbounded (PDR)
-     - pass, 76 s
+     - pass, 95 s
    * - ``kg_async_fifo_flush``
-     - ``kg_async_fifo``, 1 bit wide, depth 4, two free clocks, resets of both sides, read flushes,
-       each started out of a handshake
+     - ``kg_async_fifo``, 1 bit wide, depth 4, two clocks with one or two read edges in every write
+       period, resets of both sides, read flushes, each started out of a handshake
      - A followed write is read only in its place (``a_watch_place``), once (``a_watch_once``), never
        after a flush that follows it on both sides (``a_watch_not_old``), and is there when its place
        is read before such a flush (``a_watch_present``). The read side is never ahead of the write
        side (``a_read_behind``)
      - 32 steps (BMC)
-     - pass, 329 s
+     - pass, 21 s
    * - ``kg_async_fifo_flush_free``
      - as above, with resets and flushes started in any cycle
      - as above
      - 32 steps (BMC)
-     - pass, 158 s and 188 s in two runs (failed at step 25 before the fix described below)
+     - pass, 39 s (the first version of this design failed at step 36 of a deeper run, as described
+       below)
    * - ``kg_rr_pick_width3``, ``_width5``, ``_width8``
      - ``kg_codegen_rr_pick`` with the code generator's pointer rule, 3, 5 and 8 requesters
      - A held request waits fewer than WIDTH cycles of an open port (``a_wait_bound``), and only a
@@ -938,48 +1046,69 @@ to reach, such as both lane queues and both batches full while an earlier batch 
 therefore left to ``a_dump_order`` in simulation.
 
 The flush proofs of the asynchronous FIFO let both resets and the read-side flush go up and down at
-any time after the first reset, with two free clocks. The request and acknowledgment registers and
-the synchronizers start from any value, so the proofs also cover a power-up from an unknown
-handshake. The harness follows one write, marked as the only one in the stream, and counts writes
-and reads since each side last left a handshake. The write is old once the write side has been in a
-handshake after it and the read side has then seen a flush of either side, pending or requested, and
-an old write must never be read. A read side that has not yet seen the new flush may still read the
-stream. PDR had not finished the proof after 400 s, with pointer and storage invariants added to
-help it, so it is bounded at 32 steps of the two clocks together, which is about 16 cycles of the
-faster clock. That depth holds one whole handshake with writes and reads around it, and the earlier
-design's failure at step 25 shows that it reaches a flush in the tail of a handshake. The depth is
-not shown to reach every state of the harness, and the fixed handshake takes a few cycles longer.
-A copy of the free task set to depth 38 and run by the prover alone also passed, in 395 s, but the
-committed task stays at 32 steps to keep ``make formal`` short. ``kg_async_fifo_flush`` adds the rule that a flush
-or reset starts only while its side is out of a handshake, and ``kg_async_fifo_flush_free`` drops
-it, so a reset or flush may start in any cycle. The free proof is the one that covers the fault
-below, and the rule-bound one is kept for the plain case. The three times in the table come from
-runs of the three tasks by the prover alone, with the commands of ``formal/run.sh``, two at a time
-on the loaded machine.
+any time after the first reset. The two clocks are free within the relation that the FIFO's settling
+times rely on. The harness counts the read clock edges in every write clock period and assumes one or
+two of them (``RD_EDGES_MIN`` = 1, ``RD_EDGES_MAX`` = 2), so the write side settles for 4 cycles and
+the read side for 6. A read edge in the step of a write edge counts in the period that ends there,
+and the minimum is checked without such an edge, which only narrows the clocks allowed. Every
+handshake register is reset, and the harness holds both resets until each clock has risen, so the
+proofs start from the first reset of each side. The harness follows one write, marked as the only
+one in the stream, and counts writes and reads since each side last left a handshake. The write is
+old once the write side has been in a handshake after it and the read side has then seen a flush of
+either side, and an old write must never be read. A read side that has not yet seen the new flush
+may still read the stream. ``kg_async_fifo_flush`` adds the rule that a flush or reset starts only
+while its side is out of a handshake, and ``kg_async_fifo_flush_free`` drops it, so a reset or
+flush may start in any cycle.
 
-The free proof failed at step 25 on the earlier design. In its trace the read side raises a
-one-cycle flush while it still sees the write side's acknowledgment of the handshake before. It took
-that acknowledgment as the answer to the new request and dropped the request on its next cycle,
-before the write side had seen it, then left the handshake and read a word written before its
-flush. The fix has two parts. A side raises a new request only once it sees the last acknowledgment
-low, and a flush or reset that comes earlier stays pending. A reset no longer clears the request or
-the acknowledgment, so a one-sided reset never drops them out of turn. Each synchronizer carries a
-constant one beside the handshake bits, and a side acts on the peer's bits only once that one has
-come through after a reset. A first attempt that only added the pending rule, with the request and
-the synchronizers cleared by reset, failed the free proof at step 27. In that trace a write-side
-reset dropped a request that was still on its way, and the acknowledgment of the old request then
-answered the new one. This is why the request must survive the reset. The free proof passes on the
-fixed design, and ``fe_reset_tail`` failed on the earlier design under the simulator, in both
-builds on ``amber``, and passes on the fixed one in both builds under both simulators on ``amber``
-and ``birch``. On the fixed design the first sample after a reset in such a tail was at most 9
-sample cycles late for antenna 0 and 11 for antenna 1 in that test, against the bound of 12. ``a_fresh_read`` checks in simulation that no
-word older than the last flush seen by the read side is read, and ``a_wr_request_fresh`` and
-``a_rd_request_fresh`` that a request is raised only with the last acknowledgment seen low.
+Both flush proofs are bounded at 32 steps of the two clocks together. This depth is shallow for
+this design, because the settling times and the first reset of both sides take most of it. In probe
+runs of the free task the followed write was first read at step 23, and no read of a write that had
+become old was reached within 37 steps. The committed proofs therefore cover the power-up handshake
+with resets and flushes of either side in any of its cycles, its tail included, and the first writes
+and reads after it, but do not exercise ``a_watch_not_old``. An unbounded run of the free task by
+PDR, with the same script in prove mode, was stopped after 25 minutes of wall time (790 s of prover
+time, frame 54) on the loaded machine. By then it had proved ``a_watch_not_old``,
+``a_read_pointer``, ``a_write_pointer`` and the four ``a_marked_slot`` invariants, and had not
+decided ``a_read_behind``, ``a_watch_once``, ``a_watch_place`` and ``a_watch_present``. That run is
+too long for ``make formal`` and leaves four properties open, so the committed mode stays BMC. For
+those four, resets and flushes in the tail of a later handshake are covered by simulation only
+(``fe_reset_tail`` with ``a_copy_order`` and ``a_fresh_read``). The times in the table come from
+runs of the three tasks, one at a time, with the commands of ``formal/run.sh`` on the loaded
+machine, beside the unbounded run.
 
-Because the request and acknowledgment registers hold their value through a reset, a four-state
-simulation that starts them unknown does not resolve them. The front-end and top-level benches start
-the front end from random values (``fe_RANDOM_INIT`` and ``top_RANDOM_INIT``), and the proofs cover
-every starting value.
+A probe run of the free task to 70 steps failed ``a_read_behind`` at step 36 on the first version of
+the reset-clean design. In its trace a one-cycle write reset cleared the write side's synchronizer,
+so the read side, in the tail of its own handshake, saw its acknowledgment drop for a few cycles
+while the write side still echoed the old request afterwards. The read side took that low as the end
+of its handshake, raised a new flush, took the old echo as its answer and read a word from before the
+flush. A read flush now also waits until no write request is seen, which is up for the whole gap.
+The same probe on the fixed design passed every step up to 37, in 203 s, and was then stopped.
+
+The design before this one held the request and acknowledgment through a reset so that no
+one-sided reset dropped them out of turn, and a four-state start therefore never resolved them
+(four-state ``top_smoke`` failed on it in lite on ``amber``, with the sample counter never
+advancing). Each side now resets its request high, its synchronizers low and its settling count to
+zero. A side takes an acknowledgment only once it
+has settled, because until then the other side may still echo a request from before the reset, and
+a read flush raises its request only with the last acknowledgment seen low, as before.
+``top_smoke`` passes four-state in both builds (``top_smoke_FOUR_STATE=1``, seed ``amber``). In a
+second pair of these runs, with ``kg_top_outputs_chk`` added to the bench and bound to each top,
+every control output was known on every cycle out of reset (48,740 cycles in survey and 14,655 in
+lite). ``fe_reset_tail`` passes in
+both builds under both simulators on ``amber`` and ``birch``, with the first sample after a reset in
+the tail of a handshake at most 6 sample cycles late for antenna 0 and 7 for antenna 1, against the
+bound of 12. ``a_fresh_read`` checks in simulation that no word older than the last flush seen by
+the read side is read, ``a_wr_request_fresh`` and ``a_rd_request_fresh`` that a request is raised
+only from reset or with the last acknowledgment seen low outside a write flush, and
+``a_wr_request_held`` and ``a_rd_request_held`` that a request drops only on an acknowledgment seen
+after settling.
+
+The settling times are not needed by the proved properties. With the read side's settling check
+removed in a copy, ``fe_reset_tail`` in survey on ``amber`` delivers no stale sample and only
+``a_rd_request_held`` fires, because an echo that a side sees after its own reset also shows the
+other side busy, and that side then empties its pointer after the reset. The settling makes each acknowledgment answer the request it
+is taken for, which the architecture asks of the handshake, and no property of the proofs checks
+that.
 
 The acquisition control proof drives ``kg_acq_ctrl`` and ``kg_acq_snapshot`` together, with jobs,
 samples, hints, the array's handshakes and the engine's enable free, so the freeze and the capture
@@ -1061,10 +1190,13 @@ guarantees in simulation:
      - Both resets are released together once, and the read side never flushes
      - ``fe_reset_domains`` only
    * - ``kg_async_fifo`` (``_flush``, ``_flush_free``)
-     - Both resets are held until each side has seen a clock edge. In ``_flush`` only, a later reset
-       of either side, or a flush of the read side, starts only while that side is out of a handshake
-     - Not checked by an assertion. The power-up rule is the integrator's, and ``_flush_free`` needs
-       no rule on when a flush starts
+     - Both resets are held until each side has seen a clock edge. Every write clock period holds
+       ``RD_EDGES_MIN`` to ``RD_EDGES_MAX`` read clock edges (1 to 2 in the proofs). In ``_flush``
+       only, a later reset of either side, or a flush of the read side, starts only while that side
+       is out of a handshake
+     - ``a_clock_ratio`` for the clock relation at the front end's counts, in every write period
+       that starts while the write side is busy. The power-up rule is the integrator's and is not
+       checked, and ``_flush_free`` needs no rule on when a flush starts
    * - ``kg_acq_ctrl``
      - A sample comes at most every other cycle. The array finishes only passes it has taken and
        holds at most three passes of a bank
