@@ -3,6 +3,11 @@
 # Set before any step of each stage, as the router reads it when a step starts
 set_opt_config -keep_module_ports 1
 
+# Keep the netlist's inverters and logic as synthesis built them. Repair after the clock tree took
+# out inverters whose outputs reach only unit inputs unused inside the unit, and left those inputs
+# and the unit outputs that fed them undriven in the hierarchical netlist.
+set_opt_config -keep_logic 1
+
 # Leave dead logic and synthesis buffers in place. The floorplan's dead logic removal and the
 # buffer removal before timing-driven placement take out cells at unit ports and leave those ports
 # undriven in the hierarchical netlist, although the flat nets stay whole, and the proof refuses it.
