@@ -34,6 +34,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# Keep repair_timing from removing cells, because it removed cells that drive only unit inputs that
+# are unused inside the unit, and the proof refuses the undriven unit pins that this leaves
+export SKIP_BUFFER_REMOVAL = 1
+
 # Repair hold with a margin, because the fast corner missed by 2.2 ps at SRAM write data pins without one
 export HOLD_SLACK_MARGIN = 20
 
