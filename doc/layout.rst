@@ -153,6 +153,8 @@ Floorplan
    * - Hierarchy
      - the netlist is read with its kept units (``OPENROAD_HIERARCHICAL``), and no stage adds a port
        to a kept unit or moves logic across one
+   * - Repairs
+     - the netlist's logic is kept, and setup repair removes no buffer (``SKIP_BUFFER_REMOVAL``)
 
 The macros take about 79,000 um\ :sup:`2` of the 142,102 um\ :sup:`2` of cell area that synthesis
 reports, so the standard cells fill about 30 % of the rows left between them.
@@ -185,17 +187,27 @@ a figure in it is missing. It also prints the wall time and peak memory of each 
 Results
 -------
 
-``make pnr`` has not yet passed in one call, and no layout with the units kept has been routed.
-No layout has yet been made with placement without timing past resizing.
-The figures below come from the steps run one at a time on this branch, with the commands and
-settings of ``pnr/run.sh``, on a machine shared with other jobs (load average about 20 on 8 cores).
-The RTL is that of the merge commit 1ea527c, in which every out-of-range read is defined. The
-synthesis and the gate-level run are those of ``make pnr``. The layout was restarted four times
-as the proof or a count of undriven nets found steps of the router that break the unit ports (see
-the known limits), and none of the restarts was routed. The proof of the router's netlist was run
-on the netlist it writes after the floorplan stage (``2_floorplan.odb``, written by
-``write_verilog``), with the hook of commit d1fd432, which skips the same floorplan step as the
-last one.
+``make pnr PNR_CORES=3`` was called twice on the release RTL (tag ``final-rtl``, merged into this
+branch as f772380), on a machine shared with other jobs.
+
+The first call, on f772380, passed synthesis, the layout and the layout checks, 32.7 minutes after
+it started. Every proof job was then refused within 6 s, because the top module of the routed
+netlist had 13 nets without a driver (``candidate-undriven-net``). Each of them reached only unit
+inputs that nothing inside the unit reads. Resizing left 2 of them and the clock tree stage 11, and
+for 2 of the 11 that stage had also taken out the driver, an inverter in ``kg_regfile``. The
+gate-level run did not compile, because the file list that ``pnr/run.sh`` writes lacked the package
+of the top testbench's latency monitor. Commits 0a2a8dd to cb5a4f1 mend both, as ``tools/README.rst``
+describes.
+
+The second call, on cb5a4f1, took 51.6 minutes and failed in one step. Synthesis, the layout, the
+layout checks, ten of the eleven proof jobs and the gate-level run passed. The ``kg_loop_engine`` job
+ended after 1,617 s with no answer (exit 2), which fails the step. The checker found no relation
+between the registers of the two designs, and it read none of the synthesis stages as hints,
+because in each stage a unit box had no partner. It proposed naming the reset (``rst_core_n`` = 0),
+which no job does, since every job proves all power-up states without a reset. The job was not run
+again, with or without a reset, before the deadline of this work. The synthesized netlist's job for
+``kg_loop_engine`` had passed in 1,691 s on earlier RTL (1ea527c), and the routed netlist of this
+call differs from it in the restaged loop filter and subcarrier loop and in the layout repairs.
 
 .. list-table::
    :header-rows: 1
@@ -204,32 +216,38 @@ last one.
    * - Figure
      - Result
    * - Cells after synthesis
-     - 433,971, of which 111,319 are registers, with the 58 SRAM macros, 143,294 um\ :sup:`2`
+     - 445,392, of which 111,922 are registers, with the 58 SRAM macros, 144,335 um\ :sup:`2`
    * - Worst slack after synthesis (slow corner, ideal clock)
-     - -111.3 ps in the loop filter (3 endpoints) and -70.1 ps in the acquisition tracker (123
-       endpoints). Synthesis's own layout estimate calls the clock met with 26 ps to spare
+     - -21.1 ps in the manager (``predict_shift``, 2 endpoints). Every other unit has 85.8 ps or
+       more, the closest being the front end's slot timer (85.8 ps) and the loop divider (121.0
+       ps). Synthesis's own layout estimate calls the clock met with 3 ps to spare
    * - Synthesis time and memory
-     - 463 s wall at 2 threads (249 s of processor time), 2.7 GB
-   * - Equivalence of the synthesized netlist
-     - all eleven jobs equivalent (exit 0), in 1,976 s wall at two jobs at a time and 0.91 GB at
-       most, as the table below gives
-   * - Equivalence of the router's netlist after the floorplan stage
-     - all eleven jobs equivalent (exit 0), in 1,154 s wall at two jobs at a time and 0.82 GB at
-       most (``kg_loop_engine`` 1,051 s, ``kg_lane_array`` 436 s, ``kg_acq_engine`` 332 s, the
-       others under 205 s). Each job dropped 51,634 candidate instances that drive nothing it
-       compares, the tap cells and the dead logic that the floorplan now keeps among them
+     - 137 s wall at 3 threads (190 s of processor time), 3.1 GB
+   * - Layout time and memory
+     - 1,302 s wall for the flow (20.5 minutes in its steps, of which clock tree 292 s, global
+       routing 206 s and detailed routing 250 s), 5.8 GB at most
+   * - Setup slack, routed, extracted wires
+     - 415.7 ps at the slow corner and 1,241.3 ps at the fast corner, no failing endpoint
+   * - Hold slack, routed, extracted wires
+     - 31.1 ps at the slow corner and 15.1 ps at the fast corner, no failing endpoint
+   * - Routing
+     - 497,558 signal nets, none without wires, no DRC violation reported by the router
+   * - Port delays
+     - all 376 port bits but the three clocks have both a minimum and a maximum delay in
+       ``6_final.sdc``
+   * - Top-level nets mended by the layout hook
+     - 8 unit inputs in 6 nets were joined to their drivers' nets, 4 after resizing and 4 after
+       the clock tree stage, and no net was left without a driver. The clock tree stage removed no
+       buffer
    * - Equivalence of the routed netlist
-     - not run, because no layout with the last hook was routed
+     - ten jobs equivalent (exit 0) and ``kg_loop_engine`` without an answer (exit 2), in
+       1,619 s wall at three jobs at a time and 0.94 GB at most, as the table below gives
    * - Gate-level run
      - ``top_smoke`` passed on the synthesized netlist from unknown values (12 checks, 0 failed,
-       131 s wall), and the output checker found every control output known on all 14,655 core
+       35 s wall), and the output checker found every control output known on all 14,655 core
        cycles after reset
-   * - Layout checks
-     - not run on a routed layout with the units kept. The port delay check of ``pnr/check.py`` was
-       tried on the floorplan constraints of an earlier run: all 376 port bits but the three clocks
-       have both delays, and it names a port whose minimum delay is taken away
 
-.. list-table:: Proof of the synthesized netlist, two jobs at a time, one thread each
+.. list-table:: Proof of the routed netlist of the second call, three jobs at a time, one thread each
    :header-rows: 1
 
    * - Job
@@ -238,48 +256,48 @@ last one.
      - Peak memory
    * - ``top``
      - exit 0, equivalent
-     - 9 s
+     - 5 s
      - 0.07 GB
-   * - ``kg_codegen``
-     - exit 0, equivalent
-     - 70 s
-     - 0.38 GB
-   * - ``kg_sample_front``
-     - exit 0, equivalent
-     - 138 s
-     - 0.38 GB
+   * - ``kg_loop_engine``
+     - exit 2, no answer
+     - 1,617 s
+     - 0.94 GB
    * - ``kg_lane_array``
      - exit 0, equivalent
-     - 606 s
-     - 0.83 GB
-   * - ``kg_sec_sync``
-     - exit 0, equivalent
-     - 32 s
-     - 0.36 GB
+     - 198 s
+     - 0.85 GB
    * - ``kg_acq_engine``
      - exit 0, equivalent
-     - 493 s
-     - 0.86 GB
+     - 499 s
+     - 0.91 GB
    * - ``kg_chan_mgr``
      - exit 0, equivalent
-     - 378 s
-     - 0.44 GB
-   * - ``kg_meas_latch``
-     - exit 0, equivalent
-     - 32 s
-     - 0.35 GB
-   * - ``kg_loop_engine``
-     - exit 0, equivalent
-     - 1,691 s
-     - 0.77 GB
+     - 496 s
+     - 0.76 GB
    * - ``kg_dma``
      - exit 0, equivalent
-     - 307 s
-     - 0.44 GB
+     - 119 s
+     - 0.48 GB
+   * - ``kg_sample_front``
+     - exit 0, equivalent
+     - 74 s
+     - 0.41 GB
    * - ``kg_regfile``
      - exit 0, equivalent
-     - 133 s
+     - 53 s
+     - 0.44 GB
+   * - ``kg_codegen``
+     - exit 0, equivalent
+     - 13 s
      - 0.40 GB
+   * - ``kg_sec_sync``
+     - exit 0, equivalent
+     - 10 s
+     - 0.38 GB
+   * - ``kg_meas_latch``
+     - exit 0, equivalent
+     - 10 s
+     - 0.38 GB
 
 Full survey build
 -----------------
@@ -390,6 +408,10 @@ left as they are here. Every other unit has 130.8 ps or more, the closest being 
 ``remainder``. In the full build the manager has 145.9 ps (``predict_shift``) and 170.5 ps
 (``frozen_n0``).
 
+The release RTL (f772380) adds a register for the manager's window span. Its reduced build, as
+synthesized by ``make pnr``, misses the clock only at ``predict_shift``, by 21.1 ps, and every other
+unit has 85.8 ps or more. The full build of the release RTL was not synthesized here.
+
 An earlier run on commit 5569b39 met the clock by 7.8 ps. Five groups of paths came within 50 ps
 of the clock there or in a trial run, and four were shortened in the RTL without a change of
 latency or of any result. The slack after each change is that of a run on commit fd49fb6.
@@ -425,7 +447,9 @@ Known limits
   of the fast-corner timing.
 * Keeping the units costs timing in synthesis, because no logic crosses a unit port. The worst
   slack of synthesis went from -132.1 ps with the design flat to -211.0 ps with the units kept,
-  before the out-of-range reads were defined, and is -111.3 ps after.
+  before the out-of-range reads were defined, and was -111.3 ps after. On the release RTL it is
+  -21.1 ps, in the manager alone (see Synthesis margin below). The layout repairs close it, but the
+  margin of 50 ps that synthesis should leave each unit is not met there.
 * The proof is split at the ports of the ten units. A job compares the boxed units at their pins
   only, so a fault that the netlist and the RTL share at a unit port, or in the boxes themselves, is
   left to the job of that unit. Glitches and clock crossings are not checked, because the design has
@@ -450,6 +474,10 @@ Known limits
   (``GPL_TIMING_DRIVEN = 0``). In a trial run with that setting (commit 478374e, the variable given
   on the command line), the netlists after global placement and after resizing had no undriven net
   and no unconnected unit pin, and the top, ``kg_sec_sync``, ``kg_meas_latch`` and ``kg_codegen``
-  jobs proved the resized netlist equal. The cost of this setting in timing has not been measured,
-  and the clock tree and the repairs after placement and routing have not been seen to keep the unit
-  ports whole, because no layout with it went past resizing before this release.
+  jobs proved the resized netlist equal. The cost of this setting in timing has not been measured.
+* Resizing and the clock tree stage still leave top-level nets undriven where a net also reaches a
+  unit input that nothing inside the unit reads, and the clock tree stage removed the driver of two
+  such nets, as the first call of the results found. The hook joins those inputs back to their
+  drivers' nets, and the repairs keep the netlist's logic and remove no buffer. The hook can mend
+  only inputs that are unused inside their unit, and it names every undriven net that it leaves,
+  which the proof then refuses.
