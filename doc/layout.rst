@@ -190,9 +190,9 @@ Results
 ``make pnr PNR_CORES=3`` was called twice on the release RTL (tag ``final-rtl``, merged into this
 branch as f772380), on a machine shared with other jobs.
 
-The first call, on f772380, passed synthesis, the layout and the layout checks, 32.7 minutes after
-it started. Every proof job was then refused within 6 s, because the top module of the routed
-netlist had 13 nets without a driver (``candidate-undriven-net``). Each of them reached only unit
+The first call, on f772380, took 32.7 minutes and passed synthesis, the layout and the layout
+checks. Every proof job was then refused within 6 s, because the top module of the routed netlist
+had 13 nets without a driver. Each of them reached only unit
 inputs that nothing inside the unit reads. Resizing left 2 of them and the clock tree stage 11, and
 for 2 of the 11 that stage had also taken out the driver, an inverter in ``kg_regfile``. The
 gate-level run did not compile, because the file list that ``pnr/run.sh`` writes lacked the package
