@@ -1687,6 +1687,62 @@ and ``loop_jitter_coherent`` in either build, and every long test under Verilato
 ``top_sustained`` in lite, which passed on a tree before the tracking FIFO change. The survey
 Verilator testbench of ``top_sustained`` was being built when it was stopped for lack of time.
 
+Long runs on the release RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The long tests of the plan were run again under the simulator on ``amber`` on the release RTL (tag
+``final-rtl``, commit aa13537), and this table replaces the rows above for the release tree. Each
+run is ``make build/make/runs/<test>.<build>.amber.poppy.result``. The runs were started at most
+four at a time, in this order: ``top_coherent`` in survey, ``top_sync_retry`` in both builds, the
+survey runs not yet made on the last changes, then the lite runs and the rest. The machine was
+shared with synthesis, layout, proofs and other members' simulations, at a load of 13 to 25 on its
+eight cores. The wall and processor seconds are the simulator's own, from the run's ``time.txt``,
+and the sample time is the one on the test's closing line. The runs of ``top_reacq``,
+``top_reacq_stop`` and ``top_reacq_outage`` are given with the reacquisition results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 40 12 16
+
+   * - Test
+     - Build
+     - Result
+     - Sample time
+     - Wall, processor
+   * - ``top_coherent``
+     - survey
+     - running
+     -
+     -
+   * - ``top_sync_retry``
+     - lite
+     - running
+     -
+     -
+   * - ``top_sync_retry``
+     - survey
+     - running
+     -
+     -
+   * - ``top_sec_sync``
+     - survey
+     - running
+     -
+     -
+
+Before the tag, three survey runs and one lite run reached their ends on earlier trees. On commit
+9b65d54, before the RAM wrappers' shared flop array, the FIFO handshake's reset and the timing
+changes to the loop filter, the DMA, the peak tracker and the channel manager, ``top_sync_retry``
+passed in lite (520 ms of sample time, 115 checks, 2,528 s wall and 1,195 s processor time) and in
+survey (430 ms, 124 checks, 3,058 s and 2,275 s). The lite run went past 460 ms with no fault of the
+simulator. On a tree that differed from the release RTL only in the loop filter's aiding rate
+register and the channel manager's registered window span, ``top_coherent`` passed in survey across
+the wrap (450 ms, 319 checks, 2,237 s and 2,711 s) and ``top_sec_sync`` in survey (315 ms, 184
+checks, 1,123 s and 1,263 s). Both channels of ``top_coherent`` locked at sample 1,227,591 and
+synchronized 21 code periods before the wrap, the 20 ms sum of channel 3 closed at secondary chip 0
+and the 100 ms sum of channel 7 at chip 4, each within the tolerance of the model. These runs are
+not runs of the release RTL.
+
 Coverage
 --------
 
