@@ -1740,7 +1740,7 @@ register and the channel manager's registered window span, ``top_coherent`` pass
 the wrap (450 ms, 319 checks, 2,237 s and 2,711 s) and ``top_sec_sync`` in survey (315 ms, 184
 checks, 1,123 s and 1,263 s). Both channels of ``top_coherent`` locked at sample 1,227,591 and
 synchronized 21 code periods before the wrap, the 20 ms sum of channel 3 closed at secondary chip 0
-and the 100 ms sum of channel 7 at chip 4, each within the tolerance of the model. These runs are
+and the 100 ms sum of channel 7 at chip 4, each with the angle of the model. These runs are
 not runs of the release RTL.
 
 Coverage
