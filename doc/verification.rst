@@ -1716,9 +1716,11 @@ and the sample time is the one on the test's closing line. The runs of ``top_rea
      -
    * - ``top_sync_retry``
      - lite
-     - running
-     -
-     -
+     - pass, 184 checks. The channel locked at 94 ms, its three failed results came 40 ms apart, none
+       followed the STOP, the restarted channel locked at 334 ms and failed twice more, lock was lost
+       at 424 ms, and the five failed results matched the five requests of the sign rules
+     - 490 ms
+     - 1,973 s, 1,006 s
    * - ``top_sync_retry``
      - survey
      - running
@@ -1726,9 +1728,9 @@ and the sample time is the one on the test's closing line. The runs of ``top_rea
      -
    * - ``top_sec_sync``
      - survey
-     - running
-     -
-     -
+     - pass, 184 checks. The channel locked at 94 ms and the sync was applied by the dump at 264 ms
+     - 315 ms
+     - 2,163 s, 1,177 s
 
 Before the tag, three survey runs and one lite run reached their ends on earlier trees. On commit
 9b65d54, before the RAM wrappers' shared flop array, the FIFO handshake's reset and the timing
