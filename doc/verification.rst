@@ -1711,9 +1711,11 @@ and the sample time is the one on the test's closing line. The runs of ``top_rea
      - Wall, processor
    * - ``top_coherent``
      - survey
-     - running
-     -
-     -
+     - pass, 319 checks. Both channels locked at 30 ms and synchronized at 200 ms, 21 code periods
+       before the wrap at 400 ms. The 20 ms sum of channel 3 closed at secondary chip 0 and the
+       100 ms sum of channel 7 at chip 4, each with the angle of the model (785 and 38)
+     - 450 ms
+     - 3,208 s, 1,591 s
    * - ``top_sync_retry``
      - lite
      - pass, 184 checks. The channel locked at 94 ms, its three failed results came 40 ms apart, none
@@ -1723,14 +1725,32 @@ and the sample time is the one on the test's closing line. The runs of ``top_rea
      - 1,973 s, 1,006 s
    * - ``top_sync_retry``
      - survey
-     - running
-     -
-     -
+     - pass, 124 checks. The channel locked at 34 ms, its three failed results came 40 ms apart, the
+       restarted channel locked at 274 ms and failed twice more, lock was lost at 364 ms, and the
+       five failed results matched the five requests
+     - 430 ms
+     - 3,132 s, 1,549 s
    * - ``top_sec_sync``
      - survey
      - pass, 184 checks. The channel locked at 94 ms and the sync was applied by the dump at 264 ms
      - 315 ms
      - 2,163 s, 1,177 s
+   * - ``acq_busy_target``
+     - survey, lite
+     - pass, 36 checks each. Array busy 96.64 % over 88 passes, both jobs found at the model's peak
+     - 7.0 M cycles
+     - 55 s, 40 s and 69 s, 52 s
+   * - ``acq_busy_target``
+     - reduced
+     - pass, 36 checks. Array busy 99.53 % over 88 passes
+     - 6.9 M cycles
+     - 14 s, 9 s
+   * - ``loop_jitter_coherent``
+     - survey, lite
+     - pass. PLL jitter 1.18 and 1.23 times theory at 20 ms, 1.19 and 1.19 times at 100 ms (limit
+       1.3)
+     - 4.4 M and 7.4 M cycles
+     - 28 s, 11 s and 32 s, 13 s
 
 Before the tag, three survey runs and one lite run reached their ends on earlier trees. On commit
 9b65d54, before the RAM wrappers' shared flop array, the FIFO handshake's reset and the timing
