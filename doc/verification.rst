@@ -1707,7 +1707,7 @@ and the sample time is the one on the test's closing line. The runs of ``top_rea
    * - Test
      - Build
      - Result
-     - Sample time
+     - Length
      - Wall, processor
    * - ``top_coherent``
      - survey
