@@ -1735,6 +1735,17 @@ and the sample time is the one on the test's closing line. The runs of ``top_rea
      - pass, 184 checks. The channel locked at 94 ms and the sync was applied by the dump at 264 ms
      - 315 ms
      - 2,163 s, 1,177 s
+   * - ``top_sec_sync``
+     - lite
+     - pass, 118 checks. The channel locked at 34 ms and the sync was applied by the dump at 204 ms
+     - 255 ms
+     - 855 s, 400 s
+   * - ``top_side_peak``
+     - survey
+     - pass, 879 checks. Channels 3 and 6 stepped once, 154 and 159 ms after their start, and their
+       worst code errors after settling were 0.133 and 0.143 chip
+     - 270 ms
+     - 2,030 s, 1,029 s
    * - ``acq_busy_target``
      - survey, lite
      - pass, 36 checks each. Array busy 96.64 % over 88 passes, both jobs found at the model's peak
