@@ -1746,6 +1746,19 @@ and the sample time is the one on the test's closing line. The runs of ``top_rea
        worst code errors after settling were 0.133 and 0.143 chip
      - 270 ms
      - 2,030 s, 1,029 s
+   * - ``top_coherent``
+     - lite
+     - pass, 271 checks. Both channels locked at 30 ms and synchronized at 200 ms, 13 code periods
+       before the wrap at 320 ms. The 20 ms sum closed at secondary chip 0 and the 100 ms sum at chip
+       4, each with the angle of the model
+     - 370 ms
+     - 1,174 s, 565 s
+   * - ``top_sync_gen``
+     - survey
+     - pass, 535 checks. The four results came 1,824 to 1,840 cycles apart, and both STOPs were taken
+       within 126 cycles of the first result
+     - 240 ms
+     - 2,213 s, 1,020 s
    * - ``acq_busy_target``
      - survey, lite
      - pass, 36 checks each. Array busy 96.64 % over 88 passes, both jobs found at the model's peak
