@@ -1759,6 +1759,45 @@ and the sample time is the one on the test's closing line. The runs of ``top_rea
        within 126 cycles of the first result
      - 240 ms
      - 2,213 s, 1,020 s
+   * - ``top_side_peak``
+     - lite
+     - pass, 878 checks. Channels 3 and 6 stepped once, 154 and 159 ms after their start, and their
+       worst code errors after settling were 0.147 and 0.131 chip
+     - 270 ms
+     - 871 s, 426 s
+   * - ``top_sync_gen``
+     - lite
+     - pass, 526 checks. The four results came 1,824 to 1,840 cycles apart, and both STOPs were taken
+       within 126 cycles of the first result
+     - 240 ms
+     - 954 s, 496 s
+   * - ``top_sustained``
+     - survey
+     - pass, 17,436 checks. Every one of 1,404 dumps updated, 404 cycles after the dump on average and
+       740 at worst, with the search array 97.5 % busy
+     - 9.82 M cycles
+     - 511 s, 329 s
+   * - ``top_sustained``
+     - lite
+     - pass, 5,855 checks. Every one of 480 dumps updated, 188 cycles after the dump on average and 288
+       at worst, with the search array 97.5 % busy
+     - 9.82 M cycles
+     - 267 s, 160 s
+   * - ``top_search_lock``
+     - lite
+     - pass, 169 checks. The handed-off channel locked 73 ms after its start, at 42.1 dB-Hz
+     -
+     - 343 s, 217 s
+   * - ``top_search_lock``
+     - survey
+     - pass, 153 checks. The handed-off channel locked 63 ms after its start, at 41.4 dB-Hz
+     -
+     - 438 s, 295 s
+   * - ``top_stream_rates``
+     - lite
+     - pass, 92 checks
+     -
+     - 56 s, 50 s
    * - ``acq_busy_target``
      - survey, lite
      - pass, 36 checks each. Array busy 96.64 % over 88 passes, both jobs found at the model's peak
