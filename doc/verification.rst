@@ -1694,9 +1694,10 @@ The long tests of the plan were run again under the simulator on ``amber`` on th
 ``final-rtl``, commit aa13537), and this table replaces the rows above for the release tree. Each
 run is ``make build/make/runs/<test>.<build>.amber.poppy.result``. The runs were started at most
 four at a time, in this order: ``top_coherent`` in survey, ``top_sync_retry`` in both builds, the
-survey runs not yet made on the last changes, then the lite runs and the rest. The machine was
-shared with synthesis, layout, proofs and other members' simulations, at a load of 13 to 25 on its
-eight cores. The wall and processor seconds are the simulator's own, from the run's ``time.txt``,
+survey runs not yet made on the last changes, then the lite runs and the rest. They took from
+11:00 to 12:36 of one day. The machine was shared with synthesis, layout, proofs and other
+simulations, at a load of 4 to 30 on its eight cores, so the wall times are not a measure of the
+simulator's speed. The wall and processor seconds are the simulator's own, from the run's ``time.txt``,
 and the sample time is the one on the test's closing line. The runs of ``top_reacq``,
 ``top_reacq_stop`` and ``top_reacq_outage`` are given with the reacquisition results.
 
@@ -1794,10 +1795,26 @@ and the sample time is the one on the test's closing line. The runs of ``top_rea
      -
      - 438 s, 295 s
    * - ``top_stream_rates``
-     - lite
-     - pass, 92 checks
+     - survey, lite
+     - pass, 91 and 92 checks
      -
-     - 56 s, 50 s
+     - 100 s, 89 s and 56 s, 50 s
+   * - ``top_lock``
+     - survey
+     - pass, 455 checks. The channels locked 44 and 79 ms after their start
+     -
+     - 582 s, 483 s
+   * - ``top_lock``
+     - lite
+     - pass, 531 checks. The channels locked 49 and 104 ms after their start
+     -
+     - 447 s, 278 s
+   * - ``lane_full_scale``, ``acq_four_after_long``, and ``top_smoke``, ``top_track``, ``top_raw``,
+       ``top_reset`` and ``top_random_init`` on ``cedar``
+     - survey, lite (and reduced for ``acq_four_after_long``)
+     - pass, every one of the 15 runs
+     -
+     - 6 to 37 s each
    * - ``acq_busy_target``
      - survey, lite
      - pass, 36 checks each. Array busy 96.64 % over 88 passes, both jobs found at the model's peak
@@ -1827,6 +1844,11 @@ checks, 1,123 s and 1,263 s). Both channels of ``top_coherent`` locked at sample
 synchronized 21 code periods before the wrap, the 20 ms sum of channel 3 closed at secondary chip 0
 and the 100 ms sum of channel 7 at chip 4, each with the angle of the model. These runs are
 not runs of the release RTL.
+
+Every simulator run of ``make test-long`` was made on the release RTL and passed, 38 runs in all,
+except those of ``top_reacq``, ``top_reacq_stop`` and ``top_reacq_outage``. The runs of the
+Verilator column of ``make test-long`` are given under "Verilator at the top level" and were not
+made here. ``top_sec_sync`` was not run again on ``birch``.
 
 Coverage
 --------
