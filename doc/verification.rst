@@ -1694,12 +1694,13 @@ The long tests of the plan were run again under the simulator on ``amber`` on th
 ``final-rtl``, commit aa13537), and this table replaces the rows above for the release tree. Each
 run is ``make build/make/runs/<test>.<build>.amber.poppy.result``. The runs were started at most
 four at a time, in this order: ``top_coherent`` in survey, ``top_sync_retry`` in both builds, the
-survey runs not yet made on the last changes, then the lite runs and the rest. They took from
-11:00 to 12:36 of one day. The machine was shared with synthesis, layout, proofs and other
-simulations, at a load of 4 to 30 on its eight cores, so the wall times are not a measure of the
-simulator's speed. The wall and processor seconds are the simulator's own, from the run's ``time.txt``,
-and the sample time is the one on the test's closing line. The runs of ``top_reacq``,
-``top_reacq_stop`` and ``top_reacq_outage`` are given with the reacquisition results.
+survey runs not yet made on the last changes, then the lite runs and the rest. They took 96 minutes
+of wall time in all. The machine was shared with synthesis, layout, proofs and other simulations, at
+a load of 4 to 30 on its eight cores, so the wall times are not a measure of the simulator's speed.
+The wall and processor seconds are the simulator's own, from the run's ``time.txt``. The length is
+the sample time on the test's closing line, or the cycles of a unit test. The runs of
+``top_reacq``, ``top_reacq_stop`` and ``top_reacq_outage`` were made apart from these and are not in
+this table.
 
 .. list-table::
    :header-rows: 1
@@ -1809,12 +1810,6 @@ and the sample time is the one on the test's closing line. The runs of ``top_rea
      - pass, 531 checks. The channels locked 49 and 104 ms after their start
      -
      - 447 s, 278 s
-   * - ``lane_full_scale``, ``acq_four_after_long``, and ``top_smoke``, ``top_track``, ``top_raw``,
-       ``top_reset`` and ``top_random_init`` on ``cedar``
-     - survey, lite (and reduced for ``acq_four_after_long``)
-     - pass, every one of the 15 runs
-     -
-     - 6 to 37 s each
    * - ``acq_busy_target``
      - survey, lite
      - pass, 36 checks each. Array busy 96.64 % over 88 passes, both jobs found at the model's peak
@@ -1831,24 +1826,27 @@ and the sample time is the one on the test's closing line. The runs of ``top_rea
        1.3)
      - 4.4 M and 7.4 M cycles
      - 28 s, 11 s and 32 s, 13 s
+   * - ``lane_full_scale``, ``acq_four_after_long``, and ``top_smoke``, ``top_track``, ``top_raw``,
+       ``top_reset`` and ``top_random_init`` on ``cedar``
+     - survey, lite (and reduced for ``acq_four_after_long``)
+     - pass, every one of the 15 runs
+     -
+     - 6 to 37 s each
 
 Before the tag, three survey runs and one lite run reached their ends on earlier trees. On commit
 9b65d54, before the RAM wrappers' shared flop array, the FIFO handshake's reset and the timing
 changes to the loop filter, the DMA, the peak tracker and the channel manager, ``top_sync_retry``
 passed in lite (520 ms of sample time, 115 checks, 2,528 s wall and 1,195 s processor time) and in
-survey (430 ms, 124 checks, 3,058 s and 2,275 s). The lite run went past 460 ms with no fault of the
-simulator. On a tree that differed from the release RTL only in the loop filter's aiding rate
-register and the channel manager's registered window span, ``top_coherent`` passed in survey across
-the wrap (450 ms, 319 checks, 2,237 s and 2,711 s) and ``top_sec_sync`` in survey (315 ms, 184
-checks, 1,123 s and 1,263 s). Both channels of ``top_coherent`` locked at sample 1,227,591 and
-synchronized 21 code periods before the wrap, the 20 ms sum of channel 3 closed at secondary chip 0
-and the 100 ms sum of channel 7 at chip 4, each with the angle of the model. These runs are
-not runs of the release RTL.
+survey (430 ms, 124 checks, 3,058 s and 2,275 s). On a tree that differed from the release RTL only
+in the loop filter's aiding rate register and the channel manager's registered window span,
+``top_coherent`` passed in survey across the wrap (450 ms, 319 checks, 2,237 s and 2,711 s) and
+``top_sec_sync`` in survey (315 ms, 184 checks, 1,123 s and 1,263 s), with the same lock, sync and
+coherent sums as their runs on the release RTL. These runs are not runs of the release RTL.
 
-Every simulator run of ``make test-long`` was made on the release RTL and passed, 38 runs in all,
-except those of ``top_reacq``, ``top_reacq_stop`` and ``top_reacq_outage``. The runs of the
-Verilator column of ``make test-long`` are given under "Verilator at the top level" and were not
-made here. ``top_sec_sync`` was not run again on ``birch``.
+Every simulator run of ``make test-long`` but those of ``top_reacq``, ``top_reacq_stop`` and
+``top_reacq_outage`` was made on the release RTL, 38 runs in all, and every one passed. The lite run
+of ``top_sync_retry`` went to its end at 490 ms with no fault of the simulator. The Verilator runs
+of ``make test-long`` were not made here, and ``top_sec_sync`` was not run again on ``birch``.
 
 Coverage
 --------
