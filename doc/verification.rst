@@ -1846,7 +1846,9 @@ coherent sums as their runs on the release RTL. These runs are not runs of the r
 Every simulator run of ``make test-long`` but those of ``top_reacq``, ``top_reacq_stop`` and
 ``top_reacq_outage`` was made on the release RTL, 38 runs in all, and every one passed. The lite run
 of ``top_sync_retry`` went to its end at 490 ms with no fault of the simulator. The Verilator runs
-of ``make test-long`` were not made here, and ``top_sec_sync`` was not run again on ``birch``.
+of ``make test-long`` were not made here. ``top_sec_sync`` also passed in lite on ``birch`` on the
+release RTL (249 ms of sample time, 111 checks, 370 s wall and 415 s processor time), with the lock at
+29 ms and the sync applied by the dump at 199 ms.
 
 Coverage
 --------
