@@ -1876,6 +1876,169 @@ and ``loop_jitter_coherent`` in either build, and every long test under Verilato
 ``top_sustained`` in lite, which passed on a tree before the tracking FIFO change. The survey
 Verilator testbench of ``top_sustained`` was being built when it was stopped for lack of time.
 
+Long runs on the release RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The long tests of the plan were run again under the simulator on ``amber`` on the release RTL (tag
+``final-rtl``, commit aa13537), and this table replaces the rows above for the release tree. Each
+run is ``make build/make/runs/<test>.<build>.amber.poppy.result``. The runs were started at most
+four at a time, in this order: ``top_coherent`` in survey, ``top_sync_retry`` in both builds, the
+survey runs not yet made on the last changes, then the lite runs and the rest. They took 96 minutes
+of wall time in all. The machine was shared with synthesis, layout, proofs and other simulations, at
+a load of 4 to 30 on its eight cores, so the wall times are not a measure of the simulator's speed.
+The wall and processor seconds are the simulator's own, from the run's ``time.txt``. The length is
+the sample time on the test's closing line, or the cycles of a unit test. The runs of
+``top_reacq``, ``top_reacq_stop`` and ``top_reacq_outage`` were made apart from these and are not in
+this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 40 12 16
+
+   * - Test
+     - Build
+     - Result
+     - Length
+     - Wall, processor
+   * - ``top_coherent``
+     - survey
+     - pass, 319 checks. Both channels locked at 30 ms and synchronized at 200 ms, 21 code periods
+       before the wrap at 400 ms. The 20 ms sum of channel 3 closed at secondary chip 0 and the
+       100 ms sum of channel 7 at chip 4, each with the angle of the model (785 and 38)
+     - 450 ms
+     - 3,208 s, 1,591 s
+   * - ``top_sync_retry``
+     - lite
+     - pass, 184 checks. The channel locked at 94 ms, its three failed results came 40 ms apart, none
+       followed the STOP, the restarted channel locked at 334 ms and failed twice more, lock was lost
+       at 424 ms, and the five failed results matched the five requests of the sign rules
+     - 490 ms
+     - 1,973 s, 1,006 s
+   * - ``top_sync_retry``
+     - survey
+     - pass, 124 checks. The channel locked at 34 ms, its three failed results came 40 ms apart, the
+       restarted channel locked at 274 ms and failed twice more, lock was lost at 364 ms, and the
+       five failed results matched the five requests
+     - 430 ms
+     - 3,132 s, 1,549 s
+   * - ``top_sec_sync``
+     - survey
+     - pass, 184 checks. The channel locked at 94 ms and the sync was applied by the dump at 264 ms
+     - 315 ms
+     - 2,163 s, 1,177 s
+   * - ``top_sec_sync``
+     - lite
+     - pass, 118 checks. The channel locked at 34 ms and the sync was applied by the dump at 204 ms
+     - 255 ms
+     - 855 s, 400 s
+   * - ``top_side_peak``
+     - survey
+     - pass, 879 checks. Channels 3 and 6 stepped once, 154 and 159 ms after their start, and their
+       worst code errors after settling were 0.133 and 0.143 chip
+     - 270 ms
+     - 2,030 s, 1,029 s
+   * - ``top_coherent``
+     - lite
+     - pass, 271 checks. Both channels locked at 30 ms and synchronized at 200 ms, 13 code periods
+       before the wrap at 320 ms. The 20 ms sum closed at secondary chip 0 and the 100 ms sum at chip
+       4, each with the angle of the model
+     - 370 ms
+     - 1,174 s, 565 s
+   * - ``top_sync_gen``
+     - survey
+     - pass, 535 checks. The four results came 1,824 to 1,840 cycles apart, and both STOPs were taken
+       within 126 cycles of the first result
+     - 240 ms
+     - 2,213 s, 1,020 s
+   * - ``top_side_peak``
+     - lite
+     - pass, 878 checks. Channels 3 and 6 stepped once, 154 and 159 ms after their start, and their
+       worst code errors after settling were 0.147 and 0.131 chip
+     - 270 ms
+     - 871 s, 426 s
+   * - ``top_sync_gen``
+     - lite
+     - pass, 526 checks. The four results came 1,824 to 1,840 cycles apart, and both STOPs were taken
+       within 126 cycles of the first result
+     - 240 ms
+     - 954 s, 496 s
+   * - ``top_sustained``
+     - survey
+     - pass, 17,436 checks. Every one of 1,404 dumps updated, 404 cycles after the dump on average and
+       740 at worst, with the search array 97.5 % busy
+     - 9.82 M cycles
+     - 511 s, 329 s
+   * - ``top_sustained``
+     - lite
+     - pass, 5,855 checks. Every one of 480 dumps updated, 188 cycles after the dump on average and 288
+       at worst, with the search array 97.5 % busy
+     - 9.82 M cycles
+     - 267 s, 160 s
+   * - ``top_search_lock``
+     - lite
+     - pass, 169 checks. The handed-off channel locked 73 ms after its start, at 42.1 dB-Hz
+     -
+     - 343 s, 217 s
+   * - ``top_search_lock``
+     - survey
+     - pass, 153 checks. The handed-off channel locked 63 ms after its start, at 41.4 dB-Hz
+     -
+     - 438 s, 295 s
+   * - ``top_stream_rates``
+     - survey, lite
+     - pass, 91 and 92 checks
+     -
+     - 100 s, 89 s and 56 s, 50 s
+   * - ``top_lock``
+     - survey
+     - pass, 455 checks. The channels locked 44 and 79 ms after their start
+     -
+     - 582 s, 483 s
+   * - ``top_lock``
+     - lite
+     - pass, 531 checks. The channels locked 49 and 104 ms after their start
+     -
+     - 447 s, 278 s
+   * - ``acq_busy_target``
+     - survey, lite
+     - pass, 36 checks each. Array busy 96.64 % over 88 passes, both jobs found at the model's peak
+     - 7.0 M cycles
+     - 55 s, 40 s and 69 s, 52 s
+   * - ``acq_busy_target``
+     - reduced
+     - pass, 36 checks. Array busy 99.53 % over 88 passes
+     - 6.9 M cycles
+     - 14 s, 9 s
+   * - ``loop_jitter_coherent``
+     - survey, lite
+     - pass. PLL jitter 1.18 and 1.23 times theory at 20 ms, 1.19 and 1.19 times at 100 ms (limit
+       1.3)
+     - 4.4 M and 7.4 M cycles
+     - 28 s, 11 s and 32 s, 13 s
+   * - ``lane_full_scale``, ``acq_four_after_long``, and ``top_smoke``, ``top_track``, ``top_raw``,
+       ``top_reset`` and ``top_random_init`` on ``cedar``
+     - survey, lite (and reduced for ``acq_four_after_long``)
+     - pass, every one of the 15 runs
+     -
+     - 6 to 37 s each
+
+Before the tag, three survey runs and one lite run reached their ends on earlier trees. On commit
+9b65d54, before the RAM wrappers' shared flop array, the FIFO handshake's reset and the timing
+changes to the loop filter, the DMA, the peak tracker and the channel manager, ``top_sync_retry``
+passed in lite (520 ms of sample time, 115 checks, 2,528 s wall and 1,195 s processor time) and in
+survey (430 ms, 124 checks, 3,058 s and 2,275 s). On a tree that differed from the release RTL only
+in the loop filter's aiding rate register and the channel manager's registered window span,
+``top_coherent`` passed in survey across the wrap (450 ms, 319 checks, 2,237 s and 2,711 s) and
+``top_sec_sync`` in survey (315 ms, 184 checks, 1,123 s and 1,263 s), with the same lock, sync and
+coherent sums as their runs on the release RTL. These runs are not runs of the release RTL.
+
+Every simulator run of ``make test-long`` but those of ``top_reacq``, ``top_reacq_stop`` and
+``top_reacq_outage`` was made on the release RTL, 38 runs in all, and every one passed. The lite run
+of ``top_sync_retry`` went to its end at 490 ms with no fault of the simulator. The Verilator runs
+of ``make test-long`` were not made here. ``top_sec_sync`` also passed in lite on ``birch`` on the
+release RTL (249 ms of sample time, 111 checks, 370 s wall and 415 s processor time), with the lock at
+29 ms and the sync applied by the dump at 199 ms.
+
 Coverage
 --------
 
