@@ -187,8 +187,8 @@ a figure in it is missing. It also prints the wall time and peak memory of each 
 Results
 -------
 
-``make pnr PNR_CORES=3`` was called twice on the release RTL (tag ``final-rtl``, merged into this
-branch as f772380), on a machine shared with other jobs.
+``make pnr PNR_CORES=3`` was called twice on the design RTL of commit aa13537 (merged into the
+layout work as f772380), on a machine shared with other jobs.
 
 The first call, on f772380, took 32.7 minutes and passed synthesis, the layout and the layout
 checks. Every proof job was then refused within 6 s, because the top module of the routed netlist

@@ -732,9 +732,46 @@ Measured time
 is about its processor time divided by the number of cores. Every build and run prints its wall and
 processor seconds, and ``make test`` adds them up.
 
-The last run of ``.ci/run`` on a clean clone with an empty ``HOME``, with eight jobs on the shared
-8-core machine while long simulations, a synthesis and other builds ran beside it (load 9 to 25),
-passed in 3,607 s of wall time, on commit 8310113. The table gives its steps.
+The last run of ``.ci/run`` on a clean clone with an empty ``HOME`` was made on commit ebf417c, with
+the run lists of the move described below, eight jobs on the shared 8-core machine, and layout, long
+simulations and syntheses beside it (load 15 to 36). It passed in 3,729 s of wall time and took
+105 minutes of processor time, within the 180 minutes that keep a 2-core machine within its limit.
+The processor times below are the user and system seconds of each step as ``make ci`` prints them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Step
+     - Processor time
+     - Wall time, and what ran
+   * - ``make lint``
+     - 0.3 min
+     - 23 s
+   * - ``make test``
+     - 91.9 min
+     - 3,063 s. 600 runs, all passed, none known to fail, and the testbench builds
+   * - ``make coverage``
+     - 0.03 min
+     - 3 s, over 192 Verilator runs. Lines 98.1 %, branches 97.4 %, 57 of 57 cover points
+   * - ``make elab``
+     - 0.03 min
+     - 2 s
+   * - ``make mutants``
+     - 4.8 min
+     - 123 s, 37 rows passed, three listed in ``dv/mutants/open.tsv``
+   * - ``make formal``
+     - 8.3 min
+     - 510 s, 22 proofs, one at a time
+
+The measured 105 minutes is well below the 165 computed below from the earlier run's time files.
+Its testbench builds took 34.1 minutes of processor time by their own time files, against 45.2
+computed, and its runs about 56 minutes against 90.3. The difference was not looked into, and the
+figure was not measured on a machine of its own.
+
+The run before, on commit 8310113, with eight jobs on the shared machine while long simulations, a
+synthesis and other builds ran beside it (load 9 to 25), passed in 3,607 s of wall time. The table
+gives its steps.
 
 .. list-table::
    :header-rows: 1
@@ -1108,7 +1145,7 @@ proof, so PDR proves them together with ``a_dump_order``.
 
 The times come from runs of ``make formal`` on the shared 8-core machine, except the three
 asynchronous FIFO rows, whose runs are described below. The dump queue rows come from a run of
-``make formal`` on the tagged release RTL (``final-rtl``), in which all 22 proofs passed in 760 s of
+``make formal`` on the design RTL of commit aa13537, in which all 22 proofs passed in 760 s of
 wall time and 738 s of processor time as ``time`` counts it, on the machine loaded 11 to 18 deep. An
 earlier run of the same dump queue proofs with the machine loaded 15 to 30 deep took 95 s for the
 order proof, and its slowest proof, ``kg_mgr_jobs_data3``, took 410 s of the 600 s limit. The
@@ -1866,8 +1903,7 @@ between 12 and 25 on its eight cores.
 
 Commits 9b65d54, f1a6732, ded5a02, 106c547 and f50796e have the design RTL of 078be8a and differ from it only
 in the channel manager's job checkers and in the tests. The reacquisition runs on them were made two at a time,
-with a load of 6 to 20 on the eight cores. Commit 5b8845f has the design RTL of the ``final-rtl``
-tag (aa13537). On it the testbench found antenna 0's sample n to be generator sample n + 8 in lite,
+with a load of 6 to 20 on the eight cores. Commit 5b8845f has the design RTL of commit aa13537. On it the testbench found antenna 0's sample n to be generator sample n + 8 in lite,
 where the earlier tree gave n + 7, so the noise and the lock times differ from the earlier lite run.
 
 Not run on these changes:
@@ -1876,12 +1912,16 @@ and ``loop_jitter_coherent`` in either build, and every long test under Verilato
 ``top_sustained`` in lite, which passed on a tree before the tracking FIFO change. The survey
 Verilator testbench of ``top_sustained`` was being built when it was stopped for lack of time.
 
-Long runs on the release RTL
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Long runs on the last RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The long tests of the plan were run again under the simulator on ``amber`` on the release RTL (tag
-``final-rtl``, commit aa13537), and this table replaces the rows above for the release tree. Each
-run is ``make build/make/runs/<test>.<build>.amber.poppy.result``. The runs were started at most
+The long tests of the plan were run again under the simulator on ``amber`` on commit aa13537, and
+this table replaces the rows above for this tree. The design RTL of this tree differs from aa13537
+in the channel manager's prediction shift, now subtracted in two halves, and in the code fetch's
+restart check, which now takes its flags as arguments. Each changed module was proved equal to its
+form in aa13537 by a sequential equivalence check with Yosys at the small build size of the proofs
+(a one-off check, not kept in ``formal/``), and the manager's and code generator's unit tests
+passed on the change under the simulator. Each run is ``make build/make/runs/<test>.<build>.amber.poppy.result``. The runs were started at most
 four at a time, in this order: ``top_coherent`` in survey, ``top_sync_retry`` in both builds, the
 survey runs not yet made on the last changes, then the lite runs and the rest. They took 96 minutes
 of wall time in all. The machine was shared with synthesis, layout, proofs and other simulations, at
