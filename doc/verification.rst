@@ -1575,75 +1575,46 @@ every result bit for bit by design, and their own unit tests and ``top_track`` p
 the other long runs were not repeated on them. The two survey runs of ``top_reacq`` and
 ``top_reacq_stop`` ran side by side, each with about a third of a core of the loaded machine.
 
-The long top-level tests were also started under Verilator in lite on ``amber``, three runs at a
-time on the same machine, whose load stayed near 20 on its eight cores. The rate is simulated core
-cycles per second of wall time and of processor time.
+Under Verilator, ``top_sustained``, ``top_lock`` and ``top_search_lock`` were run in both builds on
+the release RTL (tag ``final-rtl``, commit aa13537) on ``amber``. The tree was commit d8378ff, whose
+testbench differs from the release only in flushing the tests' progress lines. Every run used the
+one-thread bench without counters of "Long runs" above, with ``make VERILATOR_THREADS=1
+build/make-threads1/runs/<test>.<build>.amber.verilator.result`` (``make sustained-survey`` makes the
+same survey run of ``top_sustained``). Three runs at a time shared the machine, whose load stayed
+between 12 and 24 on its eight cores, so a run's wall time was about 1.5 times its processor time.
+The rate is simulated core cycles per second of wall time and of processor time. The lite bench took
+723 s of wall time and 1,091 s of processor time to build, and the survey bench 1,132 s and 1,244 s.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 40 14 12 14
+   :widths: 18 9 37 10 13 13
 
    * - Test
+     - Build
      - Result
      - Cycles
-     - Wall time
+     - Wall, processor
      - Rate, wall and processor
+   * - ``top_sustained``
+     - survey
+     - pass, 17,436 checks, with every figure of the simulator's run in "Sustained correlation"
+       (1,404 updates, worst 740 cycles from the dump and 64 from acceptance, 97.5 % busy,
+       25,574 raw blocks)
+     - 13.15 M
+     - 2,747 s, 1,759 s
+     - 4,790 and 7,480
    * - ``top_search_lock``
-     - stopped unfinished 20 ms after the handoff, with no failure. The search passed, the channel
-       started within the checked bounds and was still in pull-in
-     - 10.1 M
-     - 29 min
-     - 5,900 and 11,000
-   * - ``top_lock``
-     - stopped unfinished at 25 ms, with no failure in 50 tracking and 50 measurement records, taps
-       included. Both channels were still in pull-in
-     - 8.2 M
-     - 22 min
-     - 6,100 and 9,900
+     - lite
+     - pass, 169 checks. The channel locked 74 ms after the handoff
+     - 27.7 M
+     - 2,463 s, 1,568 s
+     - 11,300 and 17,700
 
-The lite testbench took 45 minutes of wall time and 18.5 minutes of processor time to build. At
-about 11,700 cycles per processor second, 100 ms of sample time (32.7 M cycles) takes 47 minutes of
-processor time in lite, so the runs of 210 to 490 ms of the other long tests take 1.6 to 3.8 hours
-of processor time each. The two stopped runs count only the cycles of their last progress line.
+At about 17,700 cycles per processor second in lite and 7,500 in survey, 100 ms of sample time
+(32.7 M cycles) takes about 31 and 73 minutes of processor time, so the runs of 210 to 490 ms of the
+other long tests would take 1.1 to 2.5 hours each in lite and 2.5 to 6 hours in survey.
 ``top_reacq``, ``top_reacq_stop``, ``top_sync_gen``, ``top_side_peak``, ``top_coherent``,
-``top_sec_sync``, ``top_sync_retry`` and ``top_reacq_outage`` have not been run under Verilator, and ``top_lock`` and
-``top_search_lock`` have not run to their end. Apart from ``top_sustained`` below, no long test has
-run under Verilator in survey.
-
-``top_sustained`` ran under Verilator on ``amber`` with the load of "Sustained correlation", in lite
-beside the build of the survey testbench and in survey beside runs of the simulator, on the machine
-loaded near 20. The lite testbench took 1,232 s of wall time and 1,124 s of processor time to build,
-and the survey testbench 1,330 s and 1,278 s.
-
-The survey run stopped at the known issue, so the test now raises Verilator's error limit
-(``top_sustained_FLAGS_verilator`` in ``dv/tb/tests.mk``). A second survey run with that limit, on
-the survey testbench built before two long lines of the test were wrapped, was stopped unfinished after
-41 minutes of wall time. Verilator writes the test's progress lines only at the end of a run, so how far
-it had got is not known. Its rate in survey with every channel running was therefore not measured.
-The first 3.3 M cycles of a run are the snapshot capture with no channel running, so the first run's
-figures give no rate either.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 48 12 12 16
-
-   * - Build
-     - Result
-     - Cycles
-     - Wall time
-     - Rate, wall and processor
-   * - lite
-     - pass, 5,855 checks, with every figure of the simulator's run
-     - 13.2 M
-     - 27 min
-     - 8,150 and 8,400
-   * - survey
-     - fail (known issue). The run stopped at its first failed check, because Verilator stops at the
-       first ``$error`` unless told otherwise. That check is the simulator's first failure, the
-       measurement of channel 40 at sample 427,052, with the same values
-     - 3.64 M
-     - 12 min
-     - 
+``top_sec_sync``, ``top_sync_retry`` and ``top_reacq_outage`` have not been run under Verilator.
 
 Long runs of the last changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
