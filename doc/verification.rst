@@ -1609,6 +1609,13 @@ The rate is simulated core cycles per second of wall time and of processor time.
      - 27.7 M
      - 2,463 s, 1,568 s
      - 11,300 and 17,700
+   * - ``top_lock``
+     - lite
+     - pass, 531 checks. The channels locked at 49 and 104 ms, and all 17 symbols after lock agreed
+       with the generator
+     - 50.8 M
+     - 4,349 s, 2,888 s
+     - 11,700 and 17,600
 
 At about 17,700 cycles per processor second in lite and 7,500 in survey, 100 ms of sample time
 (32.7 M cycles) takes about 31 and 73 minutes of processor time, so the runs of 210 to 490 ms of the
