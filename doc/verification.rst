@@ -1603,6 +1603,14 @@ The rate is simulated core cycles per second of wall time and of processor time.
      - 13.15 M
      - 2,747 s, 1,759 s
      - 4,790 and 7,480
+   * - ``top_sustained``
+     - lite
+     - pass, 5,855 checks (480 updates, worst 288 cycles from the dump and 64 from acceptance,
+       97.5 % busy, 2,556 raw blocks). The simulator's run on commit 0e2e1a4 had 5,843 checks
+       and 474 updates
+     - 13.17 M
+     - 1,221 s, 936 s
+     - 10,800 and 14,100
    * - ``top_search_lock``
      - lite
      - pass, 169 checks. The channel locked 74 ms after the handoff
