@@ -1719,8 +1719,8 @@ between 12 and 25 on its eight cores.
 Not run on these changes:
 ``top_sync_gen`` and ``top_side_peak`` in survey, ``top_sync_retry`` in survey, ``acq_busy_target``
 and ``loop_jitter_coherent`` in either build, and every long test under Verilator except
-``top_sustained`` in lite, which passed on a tree before the tracking FIFO change. The survey
-Verilator testbench of ``top_sustained`` was being built when it was stopped for lack of time.
+``top_sustained``, ``top_lock`` and ``top_search_lock``, whose runs on the release RTL are given
+above.
 
 Coverage
 --------
