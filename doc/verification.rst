@@ -1624,8 +1624,24 @@ The rate is simulated core cycles per second of wall time and of processor time.
      - 50.8 M
      - 4,349 s, 2,888 s
      - 11,700 and 17,600
+   * - ``top_lock``
+     - survey
+     - stopped unfinished at 65 ms for lack of time, with no failed check in 112 tracking and 130
+       measurement records. Channel 0 locked at 44 ms and channel 9 was still in pull-in
+     - 21.3 M
+     - 2,912 s, 2,524 s
+     - 7,300 and 8,400
+   * - ``top_search_lock``
+     - survey
+     - stopped unfinished 40 ms after the handoff for lack of time, with no failed check. The
+       search passed and the channel was still in pull-in, 0.035 chip from the truth
+     - 16.6 M
+     - 2,151 s, 2,021 s
+     - 7,700 and 8,200
 
-At about 17,700 cycles per processor second in lite and 7,500 in survey, 100 ms of sample time
+The two stopped runs count only the cycles of their last progress line, and at their rate they
+needed about 30 and 20 more minutes. At about 17,700 cycles per processor second in lite and 7,500
+to 8,400 in survey, 100 ms of sample time
 (32.7 M cycles) takes about 31 and 73 minutes of processor time, so the runs of 210 to 490 ms of the
 other long tests would take 1.1 to 2.5 hours each in lite and 2.5 to 6 hours in survey.
 ``top_reacq``, ``top_reacq_stop``, ``top_sync_gen``, ``top_side_peak``, ``top_coherent``,
