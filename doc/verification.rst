@@ -1639,10 +1639,10 @@ The rate is simulated core cycles per second of wall time and of processor time.
      - 2,151 s, 2,021 s
      - 7,700 and 8,200
 
-The two stopped runs count only the cycles of their last progress line. At about 17,700 cycles per processor second in lite and 7,500
-to 8,400 in survey, 100 ms of sample time
-(32.7 M cycles) takes about 31 and 73 minutes of processor time, so the runs of 210 to 490 ms of the
-other long tests would take 1.1 to 2.5 hours each in lite and 2.5 to 6 hours in survey.
+The two stopped runs count only the cycles of their last progress line. At about 17,700 cycles per
+processor second in lite and 7,500 to 8,400 in survey, 100 ms of sample time (32.7 M cycles) takes
+about 31 minutes of processor time in lite and 65 to 73 in survey, so the runs of 210 to 490 ms of
+the other long tests would take 1.1 to 2.5 hours each in lite and 2.3 to 6 hours in survey.
 ``top_reacq``, ``top_reacq_stop``, ``top_sync_gen``, ``top_side_peak``, ``top_coherent``,
 ``top_sec_sync``, ``top_sync_retry`` and ``top_reacq_outage`` have not been run under Verilator.
 
