@@ -1691,7 +1691,7 @@ the other long runs were not repeated on them. The two survey runs of ``top_reac
 ``top_reacq_stop`` ran side by side, each with about a third of a core of the loaded machine.
 
 Under Verilator, ``top_sustained``, ``top_lock`` and ``top_search_lock`` were run in both builds on
-the release RTL (tag ``final-rtl``, commit aa13537) on ``amber``. The tree was commit d8378ff, whose
+the design RTL of commit aa13537 on ``amber``. The tree was commit d8378ff, whose
 testbench differs from the release only in flushing the tests' progress lines. Every run used the
 one-thread bench without counters of "Long runs" above, with ``make VERILATOR_THREADS=1
 build/make-threads1/runs/<test>.<build>.amber.verilator.result`` (``make sustained-survey`` makes the
