@@ -8,7 +8,8 @@ SIMULATORS := $(PRIMARY_SIMULATOR) verilator
 # VERILATOR_THREADS=N builds the Verilator testbenches on N threads without coverage counters, for the long
 # runs. They keep a folder of their own, so that make coverage never reads a run without counts
 VERILATOR_THREADS ?=
-OUT ?= build/make$(if $(VERILATOR_THREADS),-threads$(VERILATOR_THREADS))
+OUT_ROOT ?= build/make
+OUT ?= $(OUT_ROOT)$(if $(VERILATOR_THREADS),-threads$(VERILATOR_THREADS))
 BENCHES :=
 TESTS :=
 
@@ -142,7 +143,7 @@ test-%: $(OUT)/known.txt
 # top_sustained in survey under Verilator, the release run of the sustained load, on the bench without counters.
 # It stays on one thread, because two and three threads ran no faster in lite and took two and three times the cores
 SUSTAINED_THREADS ?= 1
-SUSTAINED_OUT = $(OUT)-threads$(SUSTAINED_THREADS)
+SUSTAINED_OUT = $(OUT_ROOT)-threads$(SUSTAINED_THREADS)
 SUSTAINED_RUN := top_sustained.survey.amber.verilator
 
 sustained-survey:
