@@ -36,6 +36,7 @@ module tb_top;
   `include "top_reacq.svh"
   `include "top_reacq_stop.svh"
   `include "top_reacq_outage.svh"
+  `include "top_reacq_retries.svh"
   `include "top_timing_modes.svh"
   `include "top_blank_boundary.svh"
   `include "top_stream_rates.svh"
@@ -66,6 +67,7 @@ module tb_top;
       "top_reacq",
       "top_reacq_stop",
       "top_reacq_outage",
+      "top_reacq_retries",
       "top_mark_stamp",
       "top_pps_modes",
       "top_blank_boundary",

@@ -141,6 +141,13 @@ top_reacq_outage_LONG := 1
 # In survey on the release design channel 0 loses lock twice more after its restart and relock, with the signals present
 top_reacq_outage_KNOWN := 1
 
+# Three channels lose lock in an outage that lasts to the end. One fails every retry and is released, and a STOP and
+# a RELEASE after the first fail end the other two channels' retries
+TESTS += top_reacq_retries
+top_reacq_retries_BENCH := top
+top_reacq_retries_SEEDS := amber
+top_reacq_retries_LONG := 1
+
 TESTS += top_mark_stamp
 top_mark_stamp_BENCH := top
 top_mark_stamp_SEEDS := amber
