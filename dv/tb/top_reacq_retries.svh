@@ -318,6 +318,8 @@ if (1) begin : top_reacq_retries
     env.check(value == 0, $sformatf("no channel left waiting, MGR_REACQ_LO %h", value));
     env.read("MGR_EVENTS", value);
     env.check(value[15:0] == 0, $sformatf("no event dropped, MGR_EVENTS %h", value));
+    env.read_sample(n);
+    $display("[%0d] end at sample %0d, %0d searches", env.cycle, n, searches);
     env.finish();
   end
 end
