@@ -2080,6 +2080,146 @@ of ``make test-long`` were not made here. ``top_sec_sync`` also passed in lite o
 release RTL (249 ms of sample time, 111 checks, 370 s wall and 415 s processor time), with the lock at
 29 ms and the sync applied by the dump at 199 ms.
 
+Reacquisition runs on the last RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reacquisition tests were run under the simulator on ``amber`` on the RTL of commit d31505d,
+which the ``final-rtl`` tag names. ``top_reacq`` ran on that commit as it is. The other runs were
+made with ``top_reacq_retries`` added to the testbench, which changes no RTL and no other test.
+Each run is ``make build/make/runs/<test>.<build>.amber.poppy.result``, and the runs were made two
+at a time on a machine shared with other simulations at a load of 12 to 22 on its eight cores. The
+wall and processor seconds come from the run's ``time.txt``, and the length is the last cycle that
+the run's log gives. ``top_reacq_outage`` was not run here.
+
+``top_reacq_retries`` starts three channels with reacquisition set and ``REACQ_SEARCH.RETRIES`` =
+2, locks them and then removes every signal until the end of the test. Channel 0 must fail exactly
+three narrow searches, each on a window a capture or more after the one before, and then be released
+with one ``RELEASED`` event. Channels 1 and 2 get a STOP and a RELEASE after their first failed
+search, and must clear their request at once and never be searched again in the 50 ms that follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 44 10 14
+
+   * - Test
+     - Build
+     - Result
+     - Length
+     - Wall, processor
+   * - ``top_reacq``
+     - lite
+     - pass, 1,992 checks. Every channel lost lock on the tenth dump after the commit. Channels 3
+       and 0 were searched on one window and channels 2 and 1 each on a window of its own. Every
+       search passed, and the channels locked again 30 to 111 ms after their restarts
+     - 104.8 M cycles
+     - 1,405 s, 755 s
+   * - ``top_reacq``
+     - survey
+     - pass, 1,768 checks. Every channel lost lock on the tenth dump after the commit. Channels 2
+       and 3 shared a window, every search passed, and the channels locked again 38 to 100 ms after
+       their restarts
+     - 91.7 M cycles
+     - 2,016 s, 1,799 s
+   * - ``top_reacq_stop``
+     - survey
+     - pass, 302 checks. The stopped channel was never searched, and the released channel's result
+       was stale and started nothing
+     - 68.7 M cycles
+     - 1,743 s, 1,353 s
+   * - ``top_reacq_stop``
+     - lite
+     - pass, 368 checks, with the same sequence as in survey
+     - 70.4 M cycles
+     - 1,162 s, 775 s
+   * - ``top_reacq_retries``
+     - lite
+     - pass, 698 checks. The channels lost lock 23.0 to 29.0 ms into the outage. Channel 0 failed
+       three searches on windows exactly one capture apart and was released
+     - 75.0 M cycles
+     - 747 s, 508 s
+   * - ``top_reacq_retries``
+     - survey
+     - pass, 362 checks. The channels lost lock 24.1 to 29.2 ms into the outage. Channel 0 failed
+       three searches, the second on a window it shared with channel 1, and was released. It was not
+       searched on channel 2's window, which started 12 samples before the end of its loss dump
+     - 44.2 M cycles
+     - 859 s, 676 s
+
+The table gives each point of the reacquisition requirement with the tests and checks that cover
+it. The unit tests run against the manager testbench's two-bank model of the engine, and the
+top-level tests against the real engine and the signal generator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Requirement
+     - Tests
+     - Checks, and what is not covered
+   * - Every channel lost before a freeze is searched narrowly on the window frozen after its loss
+     - ``mgr_reacq_share``, ``mgr_reacq_all``, ``top_reacq_outage``, ``top_reacq_retries``
+     - Reuse jobs on the frozen window's n0 with three blocks around the predicted phase, every
+       search narrow, and at the top level every channel lost before a searched window searched on
+       it and ``ACQ_PASSES`` equal to three passes a search. ``top_reacq`` checks neither the window
+       nor the width of its searches
+   * - A failed search retries on a later capture up to ``REACQ_SEARCH.RETRIES``, then the channel is
+       released
+     - ``mgr_reacq_retry``, ``top_reacq_retries``, ``top_reacq_outage``
+     - Each retry on a window that starts a capture or more after the failed one, exactly
+       ``RETRIES`` + 1 searches and then one ``RELEASED`` event. ``top_reacq_outage`` checks the
+       retries of the outage but never reaches a release
+   * - STOP, RELEASE and a generation change end the retries
+     - ``mgr_reacq_stop``, ``mgr_reacq_retry``, ``top_reacq_stop``, ``top_reacq_retries``
+     - No search, restart or ``RELEASED`` event after the command, and the request bit clear at
+       once. Only ``top_reacq_retries`` ends retries that were left after a failed search with a STOP
+       and a RELEASE. ``mgr_reacq_stop`` and ``top_reacq_stop`` run with no retries
+   * - A bound on the time from the signals' return to the last restart after a common loss of lock
+       on k channels of one antenna
+     - The channel manager's specification, "Recovery time after a common outage"
+     - T = 160 N + (2k - 1) s + 5 passes plus the handoff. The bound is derived and is measured only
+       by ``top_reacq_outage``, with k = 3
+   * - A top-level test in both builds in which every channel tracks, the signals go away for longer
+       than one capture and every channel is restarted by a narrow search, its start checked against
+       the generator and the last restart against the bound
+     - ``top_reacq_outage``
+     - 120 ms outage, every channel restarted, each start within a quarter chip and one or two fine
+       bins (see below), and the last restart within T. Only 3 channels of the build track, so the
+       bound is measured for k = 3 and not for a full load. The test is a known issue in survey
+   * - ``top_reacq`` checks its restarted channels' starts against the generator
+     - ``top_reacq``
+     - Each restart within a quarter chip and 62.5 Hz at its start sample. A run in which every
+       search fails would pass with no start checked, because a release is accepted in place of a
+       restart
+   * - Loss of lock in the middle of a capture
+     - ``mgr_reacq_share``
+     - A channel lost after the frozen window's n0 waits for the next capture and is searched narrowly
+       on it. There is no directed top-level case, because the loss falls on a dump that the test
+       cannot place in a capture
+   * - A stop of a channel whose reuse job is queued
+     - ``mgr_reacq_retry``
+     - The queued job still goes to the engine with the old generation and its result starts nothing.
+       The stale result is a pass, so this case does not show that a stale fail is not retried.
+       There is no top-level case, because the host cannot place a command between the service of
+       a channel and the take of its job
+   * - A generation change between the freeze and the result
+     - ``mgr_reacq_retry``, ``top_reacq_stop``
+     - A STOP and START after the freeze make a failed result stale, with no retry and the new
+       channel left running. At the top level a RELEASE during the search leaves its result stale
+   * - The manager unit tests check the choice of window
+     - ``mgr_reacq_share``, ``mgr_reacq_capture``, ``mgr_reacq_retry``, ``mgr_reacq_all``
+     - Reuse or new snapshot, the frozen window's n0, a window replaced before the take, a capture
+       complete before a new-snapshot job, and the two-step widening at ages on both sides of 2^24
+
+``top_reacq_outage`` holds a restart from a window that straddles the signals' return to two fine
+bins when the window holds less than 9 ms of signal, and to one fine bin otherwise. The channel
+manager's specification supports this. Its section "Accuracy of the start" gives one fine bin for
+m = 9 or 10 and two fine bins below 9, with m the whole milliseconds of signal rounded down, and
+the test counts the signal from the return to the window's end in the same way. The acquisition
+model's table behind the bound was made with the test's own settings (45 dB-Hz, three blocks, one
+coarse bin, T1 = 20 and T2 = 2). The reacquisition requirement, however, asks for one fine bin, as
+``top_search_lock`` checks, so the two-bin bound is a departure from the requirement that only the
+specification records. The code bound stays a quarter chip in every case.
+
 Coverage
 --------
 
