@@ -2145,6 +2145,11 @@ search, and must clear their request at once and never be searched again in the 
      - 44.2 M cycles
      - 859 s, 676 s
 
+The manager's reacquisition unit tests passed on the same tree under the simulator on ``amber``,
+in survey and lite, each in under 25 s of wall time: ``mgr_reacq_all`` (59 and 27 checks),
+``mgr_reacq_stop`` (6 and 6), ``mgr_reacq_capture`` (5 and 5), ``mgr_reacq_share`` (17 and 17) and
+``mgr_reacq_retry`` (26 and 26).
+
 The table gives each point of the reacquisition requirement with the tests and checks that cover
 it. The unit tests run against the manager testbench's two-bank model of the engine, and the
 top-level tests against the real engine and the signal generator.
