@@ -46,17 +46,20 @@ Epochs fall on the samples ``start_sample + k * period`` (k = 0, 1, 2 and so
 on) while ``enable`` is set. The latch keeps the current sample number, which
 is the ``sample_n`` of the most recent ``slot_start``.
 
-The schedule is taken up when ``enable`` is seen set after having been clear
-(or after reset). At that moment the latch notes the current sample n\ :sub:`e`
+The schedule is taken up in the first cycle in which ``enable`` is seen set
+with a nonzero ``period``, after ``enable`` has been clear (or after reset).
+At that moment the latch notes the current sample n\ :sub:`e`
 and looks for the first grid point at or after n\ :sub:`e` + 16. If
 ``start_sample`` is at or after that reference, the first epoch is
 ``start_sample``. If it is earlier (a start sample already in the past or too
 close), the first epoch is the smallest ``start_sample + k * period`` that is
 at or after n\ :sub:`e` + 16, so the grid is kept. The latch finds k with a
 shift-subtract remainder, which takes 53 cycles, well inside the 16 samples of
-lead. A ``period`` of zero stops the schedule (no epoch is armed or counted).
-Changes of ``start_sample`` or ``period`` while ``enable`` stays set have no
-effect until ``enable`` is cleared and set again.
+lead. While ``period`` is zero the schedule is not taken up, and no epoch is
+armed or counted. A nonzero ``period`` written later, while ``enable`` stays
+set, takes it up then. Once the schedule runs, changes of ``start_sample`` or
+``period`` (a change to zero included) have no effect until ``enable`` is
+cleared and set again.
 
 Clearing ``enable`` stops the arming of further epochs. An epoch that is
 already armed is still latched, read out and reported.
