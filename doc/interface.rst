@@ -91,7 +91,8 @@ Survey top ports
    * - ``irq``
      - out
      - 1
-     - Interrupt level, high while any enabled interrupt status bit is set
+     - Interrupt level, registered, high from the cycle after an enabled interrupt status bit is
+       set until the cycle after the last one is cleared or disabled
 
 Lite top ports
 ==============
