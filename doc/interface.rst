@@ -242,8 +242,9 @@ and the outcome. Where the order is free, the table says so.
        result is stale and is only reported as a ``RESULT`` event.
    * - Events from the result, loss and decision sources in one cycle
      - Each source has a one-event holding register, and the holding registers enter the event queue one
-       per cycle, losses first. An event that finds its holding register full is dropped and counted in
-       ``MGR_EVENTS.DROP_COUNT``.
+       per cycle, losses first. A loss or decision event that finds its holding register full is dropped
+       and counted in ``MGR_EVENTS.DROP_COUNT``. A search result waits in the acquisition engine until
+       the result holding register is free.
    * - ``EVENT_POP`` and a new event in one cycle
      - The pop drops the oldest event, and the event window shows the next one from the following
        cycle. An event that reaches a full queue is dropped and counted in ``MGR_EVENTS.DROP_COUNT``.

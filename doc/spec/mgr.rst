@@ -436,9 +436,10 @@ kind            code     when
 ==============  =======  ===============================================================
 
 Each of the three sources (results, losses, decisions) has a one-event holding register, and the
-holding registers enter the queue one per cycle, losses first. An event that finds its holding
-register full, or that reaches a full queue, is dropped and counted in
-``status.event_drop_count`` (16 bits, saturating). ``status.event_valid`` and
+holding registers enter the queue one per cycle, losses first. A loss or decision event that finds
+its holding register full, and any event that reaches a full queue, is dropped and counted in
+``status.event_drop_count`` (16 bits, saturating). A result is never dropped at its holding
+register, because the manager takes no search result while that register is full. ``status.event_valid`` and
 ``status.event_head`` show the oldest event in the same cycle, and ``event_pop`` drops it.
 
 Status
