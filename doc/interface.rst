@@ -217,7 +217,8 @@ and the outcome. Where the order is free, the table says so.
        lite.
    * - Host job push to a full job queue
      - The push is dropped, counted in ``MGR_JOBS.REFUSED_COUNT`` and reported in
-       ``IRQ_STATUS.JOB_REFUSED``. The jobs already queued keep their order.
+       ``IRQ_STATUS.JOB_REFUSED``, also when a job leaves the queue in the same cycle. The jobs
+       already queued keep their order.
    * - Reacquisition search and the head of the host job queue, both waiting for the acquisition
        engine
      - The reacquisition search goes first. A host job leaves the queue only in a cycle in which the
