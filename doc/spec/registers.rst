@@ -107,9 +107,18 @@ The event window (``EVENT_HEAD`` to ``EVENT_NOISE``) shows the oldest event of t
 queue, read live. ``EVENT_HEAD.VALID`` tells whether there is one. You read the words you need and
 then write one to ``EVENT_POP`` bit 0, which drops the event, so the window shows the next one from
 the cycle after the pop. Every event that enters the queue sets ``IRQ_STATUS.MGR_EVENT``, and
-``MGR_EVENTS.DROP_COUNT`` counts the events lost to a full queue. The result words are meaningful
-for a ``RESULT`` event and zero for the other kinds. The kinds are listed in the channel manager's
-section.
+``MGR_EVENTS.DROP_COUNT`` counts the events lost to a full queue or a full holding register. The
+result words are meaningful for a ``RESULT`` event and zero for the other kinds. The kinds are
+listed in the channel manager's section.
+
+Code phases are counted in quarter chips, q from 0 to 40,919. Code block b of ``JOB_BLOCKS`` holds
+the phases b × H to b × H + H − 1, where H is ``BUILD_SIZES.HYPOTHESES``, so the last block of a
+build is ⌈40,920 / H⌉ − 1 (39 for H = 1,024). The blocks run from ``FIRST`` to ``LAST`` and wrap
+past the last block. A peak's ``CODE_PHASE`` q means that the pilot primary chip received at
+sample n0 + ``FRAC`` / 256 is chip ⌊q / 4⌋, entered (q mod 4) / 4 of a chip earlier. A peak's
+``DOPPLER`` is the absolute Doppler in signed fine bins of 62.5 Hz, positive for a signal above the
+nominal carrier, and n0 is the receiver sample that sample 0 of the oldest searched snapshot
+represents.
 
 Write-only strobes
 ------------------
