@@ -509,16 +509,16 @@ are the handoff's first multiply, the chip reduction of the handoff and the refe
 stage 1, and no move check path is within 1,300 ps of the clock. Paths whose logic did not change
 moved by up to 75 ps between the two runs (``s1_ref_early``).
 
-On the RTL of commit d31505d, ``make synth-unit-kg_chan_mgr`` gives a worst slack of +182.4 ps,
-from the slot's sample count to the command pipeline's stage-0 register (``u_cmd.s0_cmd``), with
-84,984 cells of which 26,412 are registers. The wrapper registers the engine's bank report
-(``acq_banks``) like every other port, so the frozen window's n0 and the prediction registers are
-timed. The prediction shift now subtracts its low halves as the loss is read and its high halves a
-cycle later, and the closest path of the manager's own logic is the frozen window's base
-(``frozen_base``, +488.0 ps). Before that split, on commit f772380, the same run gave +100.9 ps, and
-the prediction shift was the manager's closest path at +106.4 ps. The synthesis of the full survey
-build (``make synth``) was run before the split (commit 5800c06), and there the manager's worst
-path is the prediction shift, at +108.1 ps.
+On the final RTL (tag ``final-rtl``, commit d31505d), ``make synth-unit-kg_chan_mgr`` gives a worst
+slack of +182.4 ps, from the slot's sample count to the command pipeline's stage-0 register
+(``u_cmd.s0_cmd``), with 84,984 cells of which 26,412 are registers. The wrapper registers the
+engine's bank report (``acq_banks``) like every other port, so the frozen window's n0 and the
+prediction registers are timed. The prediction shift subtracts its low halves as the loss is read
+and its high halves a cycle later, and the closest path of the manager's own logic is the frozen
+window's base (``frozen_base``, +488.0 ps). Before that split, on commit f772380, the same run gave
++100.9 ps, and the prediction shift was the manager's closest path at +106.4 ps. The synthesis of
+the full survey build (``make synth``) was run before the split (commit 5800c06), and there the
+manager's worst path is the prediction shift, at +108.1 ps.
 
 Verification
 ------------
