@@ -249,7 +249,8 @@ and the outcome. Where the order is free, the table says so.
    * - ``EVENT_POP`` and a new event in one cycle
      - The pop drops the oldest event, and the event window shows the next one from the following
        cycle. An event that reaches a full queue is dropped and counted in ``MGR_EVENTS.DROP_COUNT``,
-       also in the cycle of a pop, because the pop frees its entry only from the next cycle. Every event that enters the queue sets ``IRQ_STATUS.MGR_EVENT``.
+       also in the cycle of a pop, because the pop frees its entry only from the next cycle. Every
+       event that enters the queue sets ``IRQ_STATUS.MGR_EVENT``.
    * - A job choosing its snapshot bank and a hint for another antenna
      - The job's antenna decides what the capturing bank captures while the job chooses its bank. The
        hint decides it at all other times.
