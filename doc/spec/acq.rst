@@ -392,9 +392,14 @@ model. The following changes came out of its runs:
   reported one fine bin off. The same split caused the runner-up at 1/2.6 of the peak power in the
   survey run of ``top_search_absent``.
 
-The table gives the runs on the final RTL, with seed amber. The ``acq_ctl`` and ``acq_array``
-testbenches do not contain the back end, so their runs were not repeated after the change to the
-epoch split.
+The table gives the runs made before the RTL was tagged ``final-rtl``, with seed amber. The
+``acq_ctl`` and ``acq_array`` testbenches do not contain the back end, so their runs were not
+repeated after the change to the epoch split. On the tagged RTL (commit d31505d), whose tracker
+compares its code and Doppler steps on short words with no change of result, the 12 back-end tests
+and the 13 short engine tests were run again under the team simulator in every build of their
+testbench, with seed amber, one run target at a time (``make runs-<test>`` lists them). All 63 runs
+pass. The Verilator runs, the control and array testbenches and the two long tests were not
+repeated on the tag.
 
 .. list-table::
    :header-rows: 1
