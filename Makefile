@@ -165,6 +165,13 @@ lint:
 	  echo "lint $$b: slang"; \
 	  slang -q -f rtl/kg_b1c_$$b.f -f rtl/kg_macros.f --top kg_b1c_$$b || exit 1; \
 	done
+	@echo "lint: register map against its generator"
+	@rm -rf $(OUT)/lint/regmap && mkdir -p $(OUT)/lint/regmap/sw/include $(OUT)/lint/regmap/doc/spec $(OUT)/lint/regmap/dv/unit/regfile
+	@cp doc/spec/registers.rst $(OUT)/lint/regmap/doc/spec/
+	@python3 sw/include/kg_b1c_regs_gen.py $(OUT)/lint/regmap
+	@for f in sw/include/kg_b1c_regs.h doc/spec/registers.rst dv/unit/regfile/kg_regmap_tb.svh; do \
+	  cmp -s $$f $(OUT)/lint/regmap/$$f || { echo "lint: FAIL $$f differs from its generator's output"; exit 1; }; \
+	done
 	@echo "lint: passed"
 
 # Planted faults of the units whose own tests pass
