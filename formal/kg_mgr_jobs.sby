@@ -1,19 +1,15 @@
 [tasks]
-depth3
-data3
+depth8
 
 [options]
-depth3: mode prove
-data3: mode bmc
-data3: depth 15
+mode prove
+depth 1
 
 [engines]
-depth3: abc pdr
-data3: abc bmc3
+smtbmc bitwuzla
 
 [script]
-depth3: read_slang -G DEPTH=3 -G CHECK_DATA=0 kg_build_pkg.sv kg_pkg.sv kg_csr_pkg.sv kg_stream_if.sv kg_sync_fifo.sv kg_mgr_jobs.sv kg_mgr_jobs_formal.sv --top kg_mgr_jobs_formal
-data3: read_slang -G DEPTH=3 -G CHECK_DATA=1 kg_build_pkg.sv kg_pkg.sv kg_csr_pkg.sv kg_stream_if.sv kg_sync_fifo.sv kg_mgr_jobs.sv kg_mgr_jobs_formal.sv --top kg_mgr_jobs_formal
+depth8: read_slang -G DEPTH=8 kg_build_pkg.sv kg_pkg.sv kg_csr_pkg.sv kg_stream_if.sv kg_sync_fifo.sv kg_mgr_jobs.sv kg_mgr_jobs_formal.sv --top kg_mgr_jobs_formal
 prep -top kg_mgr_jobs_formal
 
 [files]

@@ -6,7 +6,6 @@ module kg_mgr_jobs_formal
   import kg_build_pkg::*;
 #(
     parameter  int DEPTH      = 3,
-    parameter  bit CHECK_DATA = 1'b1,
     localparam int TALLY_W    = $clog2(DEPTH + 2) + 1
 ) (
     input logic                       clk,
@@ -220,7 +219,7 @@ module kg_mgr_jobs_formal
       if (host_take && acq_jobs.data.gen[0]) begin
         a_host_place : assert (host_armed && !host_done && taken == host_index);
       end
-      if (CHECK_DATA && host_take && acq_jobs.data.gen[0]) begin
+      if (host_take && acq_jobs.data.gen[0]) begin
         a_host_data : assert (acq_jobs.data == host_copy);
       end
       if (host_take && host_armed && !host_done && taken == host_index) begin
@@ -250,6 +249,98 @@ module kg_mgr_jobs_formal
       if (reacq_slot) begin
         a_reacq_slot :
         assert (acq_ready && !acq_jobs.valid && !reacq_valid && !host_held && !reacq_held);
+      end
+    end
+  end
+
+  // Place every job held in the queue or the output register
+  // These invariants make the data check inductive.
+  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int LEVEL_W = $clog2(DEPTH + 1);
+
+  logic [TALLY_W-1:0] host_ahead;
+
+  assign host_ahead = TALLY_W'(host_index - taken - TALLY_W'(host_held));
+
+  always_comb begin
+    if (started && rst_n) begin
+      a_queue_level : assert (u_jobs.queue_level <= LEVEL_W'(DEPTH));
+      a_queue_read_ptr : assert (int'(u_jobs.u_queue.read_ptr) < DEPTH);
+      a_queue_pointers :
+      assert ((int'(u_jobs.u_queue.read_ptr) + int'(u_jobs.queue_level)) % DEPTH ==
+              int'(u_jobs.u_queue.write_ptr));
+      a_host_tally : assert (TALLY_W'(pushed - taken) == TALLY_W'(u_jobs.queue_level) + TALLY_W'(host_held));
+      a_held_one : assert (!(host_held && reacq_held));
+      a_held_valid : assert ((host_held || reacq_held) == u_jobs.out_valid);
+      if (host_held) begin
+        a_host_kind : assert (!u_jobs.out_job.reacq);
+      end
+      if (reacq_held) begin
+        a_reacq_kind : assert (u_jobs.out_job.reacq);
+      end
+      if (u_jobs.offered) begin
+        a_offered_valid : assert (u_jobs.out_valid);
+      end
+      if (offer_held) begin
+        a_offer_copy : assert (u_jobs.offered && offer_data == u_jobs.out_job);
+      end
+      if (u_jobs.out_reuse) begin
+        a_reuse_held : assert (reacq_held);
+      end
+      a_host_done_armed : assert (!host_done || host_armed);
+      a_reacq_done_armed : assert (!reacq_done || reacq_armed);
+      if (host_armed) begin
+        a_host_copy_mark : assert (host_copy.gen[0] && !host_copy.reacq);
+      end
+      if (reacq_armed) begin
+        a_reacq_copy_mark : assert (reacq_copy.gen[0] && reacq_copy.reacq);
+      end
+      if (reacq_armed && reacq_copy_reuse) begin
+        a_reacq_copy_reuse : assert (!reacq_copy.new_snapshot);
+      end
+      if (reacq_fresh) begin
+        a_reacq_fresh : assert (reacq_armed && !reacq_done && reacq_held);
+      end
+      if (host_armed && !host_done) begin
+        a_host_counted : assert (host_ahead < TALLY_W'(u_jobs.queue_level) || (host_held && host_index == taken));
+      end
+      if (host_held && u_jobs.out_job.gen[0]) begin
+        a_host_out : assert (host_armed && !host_done && host_index == taken && u_jobs.out_job == host_copy);
+      end
+      if (host_held && host_armed && !host_done && host_index == taken) begin
+        a_host_out_marked : assert (u_jobs.out_job.gen[0]);
+      end
+      if (reacq_held && u_jobs.out_job.gen[0]) begin
+        a_reacq_out :
+        assert (reacq_armed && !reacq_done &&
+                (u_jobs.out_job == reacq_copy || (reacq_copy_reuse && u_jobs.out_job == reacq_rebuilt)));
+      end
+      if (reacq_held && u_jobs.out_job.gen[0] && u_jobs.out_reuse) begin
+        a_reacq_out_window : assert (reacq_copy_reuse && u_jobs.out_job == reacq_copy &&
+                                     u_jobs.out_window == reacq_copy_window);
+      end
+      if (reacq_armed && !reacq_done) begin
+        a_reacq_held : assert (reacq_held && u_jobs.out_job.gen[0]);
+      end
+    end
+  end
+
+  // Find the followed host job in its queue slot and no other
+  for (genvar k = 0; k < DEPTH; k++) begin : g_slot
+    logic [PTR_W-1:0] slot;
+    acq_job_t entry;
+
+    always_comb begin
+      slot  = PTR_W'((int'(u_jobs.u_queue.read_ptr) + k) % DEPTH);
+      entry = u_jobs.u_queue.entries[slot];
+      if (started && rst_n && k < int'(u_jobs.queue_level)) begin
+        a_slot_host : assert (!entry.reacq);
+        if (entry.gen[0]) begin
+          a_slot_marked : assert (host_armed && !host_done && host_ahead == TALLY_W'(k) && entry == host_copy);
+        end
+        if (host_armed && !host_done && host_ahead == TALLY_W'(k)) begin
+          a_slot_followed : assert (entry.gen[0]);
+        end
       end
     end
   end
