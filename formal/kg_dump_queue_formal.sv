@@ -137,25 +137,108 @@ module kg_dump_queue_formal
     end
   end
 
-  // Add up the events each lane owes to the queued batches and the open sample
+  // Sizes of the queue views
+  localparam int LANE_PTR_W = (LANE_DEPTH > 1) ? $clog2(LANE_DEPTH) : 1;
   localparam int BATCH_PTR_W = (BATCH_DEPTH > 1) ? $clog2(BATCH_DEPTH) : 1;
-  localparam int OWED_W = 8;
+  localparam int OWED_W = $clog2(CHANNELS_PER_LANE * (BATCH_DEPTH + 2) + LANE_DEPTH + 1);
+  localparam int LANE_LEVEL_W = $clog2(LANE_DEPTH + 1);
+  localparam int BATCH_LEVEL_W = $clog2(BATCH_DEPTH + 1);
+  localparam int SEGMENT_W = $clog2(BATCH_DEPTH + 2);
+  localparam int RANK_W = SEGMENT_W + LANE_IDX_W + LANE_PTR_W;
+  localparam int COPIES_W = $clog2(NUM_LANES * LANE_DEPTH + 2);
+  localparam int BATCH_TOTAL_W = $clog2(NUM_CHANNELS + 1);
+  localparam logic [SEGMENT_W-1:0] OPEN_SEGMENT = SEGMENT_W'(BATCH_DEPTH + 1);
+
+  logic [NUM_LANES-1:0][LANE_DEPTH-1:0][TAG_W-1:0] slot_tag;
+  logic [NUM_LANES-1:0][LANE_DEPTH-1:0] slot_held;
+  logic [NUM_LANES-1:0][BATCH_DEPTH:0][OWED_W-1:0] lane_bound;
+
+  // Add up the events each lane owes to the queued batches and the open sample
+  typedef logic [NUM_LANES-1:0][COUNT_W-1:0] batch_t;
 
   logic [NUM_LANES-1:0][OWED_W-1:0] owed;
   logic [OWED_W-1:0] draining_total;
-  logic [BATCH_PTR_W-1:0] batch_index;
+  batch_t batch_view[BATCH_DEPTH];
+  batch_t batch_step[BATCH_DEPTH];
+
+  // Rotate the batch FIFO so that its head comes first
+  always_comb begin
+    for (int b = 0; b < BATCH_DEPTH; b++) batch_view[b] = u_queue.u_batches.entries[b];
+    for (int i = 0; i < BATCH_PTR_W; i++) begin
+      batch_step = batch_view;
+      if (u_queue.u_batches.read_ptr[i]) begin
+        for (int b = 0; b < BATCH_DEPTH; b++) batch_view[b] = batch_step[(b+(1<<i))%BATCH_DEPTH];
+      end
+    end
+  end
 
   always_comb begin
     draining_total = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      owed[l] = OWED_W'(u_queue.sample_count_q[l]);
-      if (u_queue.draining_q) owed[l] = owed[l] + OWED_W'(u_queue.remaining_q[l]);
+      owed[l] = lane_bound[l][BATCH_DEPTH] + OWED_W'(u_queue.sample_count_q[l]);
       draining_total = draining_total + OWED_W'(u_queue.remaining_q[l]);
-      batch_index = u_queue.u_batches.read_ptr;
-      for (int b = 0; b < BATCH_DEPTH; b++) begin
-        if (b < int'(u_queue.batch_level))
-          owed[l] = owed[l] + OWED_W'(u_queue.u_batches.entries[batch_index][l*COUNT_W+:COUNT_W]);
-        batch_index = (batch_index == BATCH_PTR_W'(BATCH_DEPTH - 1)) ? '0 : batch_index + 1'b1;
+    end
+  end
+
+  // Step a pointer forward with the wrap of its FIFO
+  function automatic logic [LANE_PTR_W-1:0] wrap_lane(input logic [LANE_PTR_W-1:0] pointer,
+                                                          input logic [LANE_LEVEL_W-1:0] step);
+    logic [LANE_LEVEL_W:0] sum;
+    sum = (LANE_LEVEL_W + 1)'(pointer) + (LANE_LEVEL_W + 1)'(step);
+    if (sum >= (LANE_LEVEL_W + 1)'(LANE_DEPTH)) sum = sum - (LANE_LEVEL_W + 1)'(LANE_DEPTH);
+    return LANE_PTR_W'(sum);
+  endfunction
+
+  function automatic logic [BATCH_PTR_W-1:0] wrap_batch(input logic [BATCH_PTR_W-1:0] pointer,
+                                                         input logic [BATCH_LEVEL_W-1:0] step);
+    logic [BATCH_LEVEL_W:0] sum;
+    sum = (BATCH_LEVEL_W + 1)'(pointer) + (BATCH_LEVEL_W + 1)'(step);
+    if (sum >= (BATCH_LEVEL_W + 1)'(BATCH_DEPTH)) sum = sum - (BATCH_LEVEL_W + 1)'(BATCH_DEPTH);
+    return BATCH_PTR_W'(sum);
+  endfunction
+
+  // Keep every FIFO's pointers in step with its level, and every count within a lane's channels
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_state
+    always_comb begin
+      if (started && rst_n) begin
+        a_lane_level : assert (u_queue.lane_level[l] <= LANE_DEPTH);
+        a_lane_pointers :
+        assert (wrap_lane(u_queue.g_lane[l].u_fifo.read_ptr, u_queue.lane_level[l]) ==
+                u_queue.g_lane[l].u_fifo.write_ptr);
+        a_lane_read_ptr : assert (u_queue.g_lane[l].u_fifo.read_ptr <= LANE_PTR_W'(LANE_DEPTH - 1));
+        a_sample_count : assert (u_queue.sample_count_q[l] <= COUNT_W'(CHANNELS_PER_LANE));
+        if (u_queue.draining_q) begin
+          a_remaining_count : assert (u_queue.remaining_q[l] <= COUNT_W'(CHANNELS_PER_LANE));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      a_batch_level : assert (u_queue.batch_level <= BATCH_DEPTH);
+      a_batch_pointers :
+      assert (wrap_batch(u_queue.u_batches.read_ptr, u_queue.batch_level) == u_queue.u_batches.write_ptr);
+      a_batch_read_ptr : assert (u_queue.u_batches.read_ptr <= BATCH_PTR_W'(BATCH_DEPTH - 1));
+    end
+  end
+
+  for (genvar b = 0; b < BATCH_DEPTH; b++) begin : g_batch_state
+    logic [BATCH_TOTAL_W-1:0] sum;
+
+    always_comb begin
+      sum = '0;
+      for (int l = 0; l < NUM_LANES; l++) sum = sum + BATCH_TOTAL_W'(batch_view[b][l]);
+      if (started && rst_n && b < int'(u_queue.batch_level)) begin
+        a_batch_nonzero : assert (sum != '0);
+      end
+    end
+
+    for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+      always_comb begin
+        if (started && rst_n && b < int'(u_queue.batch_level)) begin
+          a_batch_count : assert (batch_view[b][l] <= COUNT_W'(CHANNELS_PER_LANE));
+        end
       end
     end
   end
@@ -178,29 +261,23 @@ module kg_dump_queue_formal
   end
 
   // Read each lane queue from its head
-  localparam int LANE_PTR_W = (LANE_DEPTH > 1) ? $clog2(LANE_DEPTH) : 1;
-  localparam int LANE_LEVEL_W = $clog2(LANE_DEPTH + 1);
-  localparam int BATCH_LEVEL_W = $clog2(BATCH_DEPTH + 1);
-  localparam int SEGMENT_W = $clog2(BATCH_DEPTH + 2);
-  localparam int RANK_W = SEGMENT_W + LANE_IDX_W + LANE_PTR_W;
-  localparam int COPIES_W = $clog2(NUM_LANES * LANE_DEPTH + 2);
-  localparam logic [SEGMENT_W-1:0] OPEN_SEGMENT = SEGMENT_W'(BATCH_DEPTH + 1);
-
-  logic [NUM_LANES-1:0][LANE_DEPTH-1:0][TAG_W-1:0] slot_tag;
-  logic [NUM_LANES-1:0][LANE_DEPTH-1:0] slot_held;
-  logic [NUM_LANES-1:0][LANE_DEPTH-1:0][SEGMENT_W-1:0] slot_segment;
-
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_view
-    logic [LANE_PTR_W-1:0] slot_index;
+    logic [LANE_DEPTH-1:0][TAG_W-1:0] tag_step;
     logic [BATCH_DEPTH:0][OWED_W-1:0] bound;
-    logic [BATCH_PTR_W-1:0] bound_index;
 
+    assign lane_bound[l] = bound;
+
+    // Rotate the lane FIFO so that its head comes first
     always_comb begin
-      slot_index = u_queue.g_lane[l].u_fifo.read_ptr;
       for (int k = 0; k < LANE_DEPTH; k++) begin
-        slot_tag[l][k] = u_queue.g_lane[l].u_fifo.entries[slot_index][TAG_W-1:0];
+        slot_tag[l][k]  = u_queue.g_lane[l].u_fifo.entries[k][TAG_W-1:0];
         slot_held[l][k] = k < int'(u_queue.lane_level[l]);
-        slot_index = (slot_index == LANE_PTR_W'(LANE_DEPTH - 1)) ? '0 : slot_index + 1'b1;
+      end
+      for (int i = 0; i < LANE_PTR_W; i++) begin
+        tag_step = slot_tag[l];
+        if (u_queue.g_lane[l].u_fifo.read_ptr[i]) begin
+          for (int k = 0; k < LANE_DEPTH; k++) slot_tag[l][k] = tag_step[(k+(1<<i))%LANE_DEPTH];
+        end
       end
     end
 
@@ -209,18 +286,9 @@ module kg_dump_queue_formal
     // open sample.
     always_comb begin
       bound[0] = u_queue.draining_q ? OWED_W'(u_queue.remaining_q[l]) : '0;
-      bound_index = u_queue.u_batches.read_ptr;
       for (int b = 0; b < BATCH_DEPTH; b++) begin
         bound[b+1] = bound[b];
-        if (b < int'(u_queue.batch_level))
-          bound[b+1] = bound[b] + OWED_W'(u_queue.u_batches.entries[bound_index][l*COUNT_W+:COUNT_W]);
-        bound_index = (bound_index == BATCH_PTR_W'(BATCH_DEPTH - 1)) ? '0 : bound_index + 1'b1;
-      end
-      for (int k = 0; k < LANE_DEPTH; k++) begin
-        slot_segment[l][k] = '0;
-        for (int s = 0; s <= BATCH_DEPTH; s++) begin
-          if (OWED_W'(k) >= bound[s]) slot_segment[l][k] = slot_segment[l][k] + 1'b1;
-        end
+        if (b < int'(u_queue.batch_level)) bound[b+1] = bound[b] + OWED_W'(batch_view[b][l]);
       end
     end
   end
@@ -235,31 +303,46 @@ module kg_dump_queue_formal
   logic [LANE_IDX_W-1:0] first_queued_lane;
   logic [SEGMENT_W-1:0] first_segment;
 
+  logic [LANE_PTR_W-1:0] first_place;
+  logic [LANE_PTR_W-1:0] second_place;
+  logic [LANE_IDX_W-1:0] second_queued_lane;
+  logic [SEGMENT_W-1:0] second_segment;
+
   always_comb begin
     first_count = COPIES_W'(out_valid && out_tag == TAG_FIRST);
     second_count = COPIES_W'(out_valid && out_tag == TAG_SECOND);
     first_queued = 1'b0;
     second_queued = 1'b0;
-    first_rank = '0;
-    second_rank = '0;
     first_queued_lane = '0;
-    first_segment = '0;
+    second_queued_lane = '0;
+    first_place = '0;
+    second_place = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       for (int k = 0; k < LANE_DEPTH; k++) begin
         if (slot_held[l][k] && slot_tag[l][k] == TAG_FIRST) begin
           first_count = first_count + 1'b1;
           first_queued = 1'b1;
-          first_rank = {slot_segment[l][k], LANE_IDX_W'(l), LANE_PTR_W'(k)};
           first_queued_lane = LANE_IDX_W'(l);
-          first_segment = slot_segment[l][k];
+          first_place = LANE_PTR_W'(k);
         end
         if (slot_held[l][k] && slot_tag[l][k] == TAG_SECOND) begin
-          second_count  = second_count + 1'b1;
+          second_count = second_count + 1'b1;
           second_queued = 1'b1;
-          second_rank   = {slot_segment[l][k], LANE_IDX_W'(l), LANE_PTR_W'(k)};
+          second_queued_lane = LANE_IDX_W'(l);
+          second_place = LANE_PTR_W'(k);
         end
       end
     end
+
+    // Rank each followed event by its segment, lane and place
+    first_segment  = '0;
+    second_segment = '0;
+    for (int b = 0; b <= BATCH_DEPTH; b++) begin
+      if (OWED_W'(first_place) >= lane_bound[first_queued_lane][b]) first_segment = first_segment + 1'b1;
+      if (OWED_W'(second_place) >= lane_bound[second_queued_lane][b]) second_segment = second_segment + 1'b1;
+    end
+    first_rank  = {first_segment, first_queued_lane, first_place};
+    second_rank = {second_segment, second_queued_lane, second_place};
   end
 
   // Hold each followed event in one place, the first ahead of the second
@@ -270,6 +353,8 @@ module kg_dump_queue_formal
       a_second_count : assert (second_count == COPIES_W'(second_pushed && !second_out));
       a_second_after_first : assert (!second_pushed || first_pushed);
       a_second_out_after : assert (!second_out || first_out);
+      a_first_out_pushed : assert (!first_out || first_pushed);
+      a_second_out_pushed : assert (!second_out || second_pushed);
       if (first_queued) begin
         a_first_lane : assert (first_queued_lane == first_lane);
         a_first_open : assert ((first_segment == OPEN_SEGMENT) == first_open);
