@@ -108,6 +108,13 @@ module kg_async_fifo_chk #(
     else if (rd_read) read_count <= read_count + 1'b1;
   end
 
+  // Keep each pointer equal to its side's count since the last flush
+  a_wr_pointer_count :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_pointer == write_count);
+
+  a_rd_pointer_count :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_pointer == read_count);
+
   // Read every write once, in order and unchanged
   a_copy_order :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)

@@ -12,5 +12,7 @@ bind kg_sync_fifo kg_sync_fifo_chk #(
     .pop_valid (pop_valid),
     .pop_ready (pop_ready),
     .pop_data  (pop_data),
-    .level     (level)
+    .level     (level),
+    .write_ptr (write_ptr),
+    .read_ptr  (read_ptr)
 );

@@ -66,5 +66,9 @@ bind kg_dump_queue kg_lane_queue_chk u_lane_queue_chk (
     .event_data      (event_data),
     .sample_done     (sample_done),
     .advance         (advance),
-    .lane_pop_data   (lane_pop_data)
+    .lane_pop_data   (lane_pop_data),
+    .open_count      (sample_count_q),
+    .batch_count     (sample_count),
+    .remaining       (remaining_q),
+    .total           (total_q)
 );

@@ -3,23 +3,29 @@
 module kg_lane_queue_chk
   import kg_pkg::*;
   import kg_build_pkg::*;
-(
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic        [NUM_LANES-1:0] event_valid,
-    input logic        [NUM_LANES-1:0] lane_push_ready,
-    input logic                        batch_push,
-    input logic                        batch_push_ready,
-    input logic                        draining,
-    input logic        [NUM_LANES-1:0] select,
-    input logic        [NUM_LANES-1:0] lane_pop_valid,
-    input dump_event_t [NUM_LANES-1:0] event_data,
-    input logic                        sample_done,
-    input logic                        advance,
-    input dump_event_t [NUM_LANES-1:0] lane_pop_data
+#(
+    localparam int COUNT_W = $clog2(CHANNELS_PER_LANE + 1),
+    localparam int TOTAL_W = $clog2(NUM_CHANNELS + 1)
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic        [NUM_LANES-1:0]              event_valid,
+    input logic        [NUM_LANES-1:0]              lane_push_ready,
+    input logic                                     batch_push,
+    input logic                                     batch_push_ready,
+    input logic                                     draining,
+    input logic        [NUM_LANES-1:0]              select,
+    input logic        [NUM_LANES-1:0]              lane_pop_valid,
+    input dump_event_t [NUM_LANES-1:0]              event_data,
+    input logic                                     sample_done,
+    input logic                                     advance,
+    input dump_event_t [NUM_LANES-1:0]              lane_pop_data,
+    input logic        [NUM_LANES-1:0][COUNT_W-1:0] open_count,
+    input logic        [NUM_LANES-1:0][COUNT_W-1:0] batch_count,
+    input logic        [NUM_LANES-1:0][COUNT_W-1:0] remaining,
+    input logic        [  TOTAL_W-1:0]              total
 );
 
-  localparam int COUNT_W = $clog2(CHANNELS_PER_LANE + 1);
   localparam int LANE_IDX_W = $clog2(NUM_LANES);
   localparam int PENDING_W = 16;
 
@@ -115,5 +121,38 @@ module kg_lane_queue_chk
 
   a_one_lane :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(select));
+
+  // Keep every count within a lane's channels, and the drain total equal to its lane counts
+  logic [PENDING_W-1:0] remaining_total;
+  logic [PENDING_W-1:0] batch_total;
+
+  always_comb begin
+    remaining_total = '0;
+    batch_total = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      remaining_total = remaining_total + PENDING_W'(remaining[l]);
+      batch_total = batch_total + PENDING_W'(batch_count[l]);
+    end
+  end
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_count
+    a_open_count :
+    assert property (@(posedge clk) disable iff (!rst_n) open_count[l] <= COUNT_W'(CHANNELS_PER_LANE));
+
+    a_batch_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        batch_push |-> batch_count[l] <= COUNT_W'(CHANNELS_PER_LANE));
+
+    a_remaining_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        draining |-> remaining[l] <= COUNT_W'(CHANNELS_PER_LANE));
+  end
+
+  a_batch_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) batch_push |-> batch_total != '0);
+
+  a_draining_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      draining |-> PENDING_W'(total) == remaining_total && total != '0);
 
 endmodule

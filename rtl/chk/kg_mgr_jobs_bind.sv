@@ -18,5 +18,9 @@ bind kg_mgr_jobs kg_mgr_jobs_chk #(
     .reacq_window (reacq_window),
     .banks        (banks),
     .reacq_waiting(reacq_waiting),
-    .reacq_slot   (reacq_slot)
+    .reacq_slot   (reacq_slot),
+    .out_valid    (out_valid),
+    .out_reuse    (out_reuse),
+    .offered      (offered),
+    .out_job      (out_job)
 );

@@ -20,7 +20,11 @@ module kg_mgr_jobs_chk
     input sample_n_t  reacq_window,
     input acq_banks_t banks,
     input logic       reacq_waiting,
-    input logic       reacq_slot
+    input logic       reacq_slot,
+    input logic       out_valid,
+    input logic       out_reuse,
+    input logic       offered,
+    input acq_job_t   out_job
 );
 
   localparam int COPIES = 16;
@@ -149,6 +153,23 @@ module kg_mgr_jobs_chk
   a_reacq_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       reacq_slot |-> acq_ready && !acq_valid && !reacq_valid && !host_held && !reacq_held);
+
+  // Hold at most one loaded job in the output register, of the kind it came from
+  a_held_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(host_held && reacq_held));
+
+  a_held_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (host_held || reacq_held));
+
+  a_held_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) reacq_held |-> out_job.reacq);
+
+  a_offered_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) offered |-> out_valid);
+
+  a_reuse_held :
+  assert property (@(posedge clk) disable iff (!rst_n) out_reuse |-> reacq_held);
+
 
   c_rebuild :
   cover property (@(posedge clk) disable iff (!rst_n)

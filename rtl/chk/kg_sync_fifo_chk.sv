@@ -3,7 +3,8 @@
 module kg_sync_fifo_chk #(
     parameter  int WIDTH   = 32,
     parameter  int DEPTH   = 4,
-    localparam int LEVEL_W = $clog2(DEPTH + 1)
+    localparam int LEVEL_W = $clog2(DEPTH + 1),
+    localparam int PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -13,12 +14,23 @@ module kg_sync_fifo_chk #(
     input logic               pop_valid,
     input logic               pop_ready,
     input logic [  WIDTH-1:0] pop_data,
-    input logic [LEVEL_W-1:0] level
+    input logic [LEVEL_W-1:0] level,
+    input logic [  PTR_W-1:0] write_ptr,
+    input logic [  PTR_W-1:0] read_ptr
 );
 
   // Bound level
   a_level_bound :
   assert property (@(posedge clk) disable iff (!rst_n) level <= LEVEL_W'(DEPTH));
+
+  // Keep the pointers inside the FIFO and apart by the level
+  a_pointer_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(read_ptr) < DEPTH && int'(write_ptr) < DEPTH);
+
+  a_pointer_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(read_ptr) + int'(level)) % DEPTH == int'(write_ptr));
 
   // Track push and pop
   a_level_step :
