@@ -182,7 +182,7 @@ module kg_dump_queue_formal
 
   // Step a pointer forward with the wrap of its FIFO
   function automatic logic [LANE_PTR_W-1:0] wrap_lane(input logic [LANE_PTR_W-1:0] pointer,
-                                                          input logic [LANE_LEVEL_W-1:0] step);
+                                                      input logic [LANE_LEVEL_W-1:0] step);
     logic [LANE_LEVEL_W:0] sum;
     sum = (LANE_LEVEL_W + 1)'(pointer) + (LANE_LEVEL_W + 1)'(step);
     if (sum >= (LANE_LEVEL_W + 1)'(LANE_DEPTH)) sum = sum - (LANE_LEVEL_W + 1)'(LANE_DEPTH);
@@ -190,7 +190,7 @@ module kg_dump_queue_formal
   endfunction
 
   function automatic logic [BATCH_PTR_W-1:0] wrap_batch(input logic [BATCH_PTR_W-1:0] pointer,
-                                                         input logic [BATCH_LEVEL_W-1:0] step);
+                                                        input logic [BATCH_LEVEL_W-1:0] step);
     logic [BATCH_LEVEL_W:0] sum;
     sum = (BATCH_LEVEL_W + 1)'(pointer) + (BATCH_LEVEL_W + 1)'(step);
     if (sum >= (BATCH_LEVEL_W + 1)'(BATCH_DEPTH)) sum = sum - (BATCH_LEVEL_W + 1)'(BATCH_DEPTH);
@@ -203,8 +203,9 @@ module kg_dump_queue_formal
       if (started && rst_n) begin
         a_lane_level : assert (u_queue.lane_level[l] <= LANE_DEPTH);
         a_lane_pointers :
-        assert (wrap_lane(u_queue.g_lane[l].u_fifo.read_ptr, u_queue.lane_level[l]) ==
-                u_queue.g_lane[l].u_fifo.write_ptr);
+        assert (wrap_lane(
+            u_queue.g_lane[l].u_fifo.read_ptr, u_queue.lane_level[l]
+        ) == u_queue.g_lane[l].u_fifo.write_ptr);
         a_lane_read_ptr : assert (u_queue.g_lane[l].u_fifo.read_ptr <= LANE_PTR_W'(LANE_DEPTH - 1));
         a_sample_count : assert (u_queue.sample_count_q[l] <= COUNT_W'(CHANNELS_PER_LANE));
         if (u_queue.draining_q) begin
@@ -218,7 +219,9 @@ module kg_dump_queue_formal
     if (started && rst_n) begin
       a_batch_level : assert (u_queue.batch_level <= BATCH_DEPTH);
       a_batch_pointers :
-      assert (wrap_batch(u_queue.u_batches.read_ptr, u_queue.batch_level) == u_queue.u_batches.write_ptr);
+      assert (wrap_batch(
+          u_queue.u_batches.read_ptr, u_queue.batch_level
+      ) == u_queue.u_batches.write_ptr);
       a_batch_read_ptr : assert (u_queue.u_batches.read_ptr <= BATCH_PTR_W'(BATCH_DEPTH - 1));
     end
   end
@@ -262,8 +265,8 @@ module kg_dump_queue_formal
 
   // Read each lane queue from its head
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_view
-    logic [LANE_DEPTH-1:0][TAG_W-1:0] tag_step;
-    logic [BATCH_DEPTH:0][OWED_W-1:0] bound;
+    logic [LANE_DEPTH-1:0][ TAG_W-1:0] tag_step;
+    logic [ BATCH_DEPTH:0][OWED_W-1:0] bound;
 
     assign lane_bound[l] = bound;
 
@@ -338,8 +341,10 @@ module kg_dump_queue_formal
     first_segment  = '0;
     second_segment = '0;
     for (int b = 0; b <= BATCH_DEPTH; b++) begin
-      if (OWED_W'(first_place) >= lane_bound[first_queued_lane][b]) first_segment = first_segment + 1'b1;
-      if (OWED_W'(second_place) >= lane_bound[second_queued_lane][b]) second_segment = second_segment + 1'b1;
+      if (OWED_W'(first_place) >= lane_bound[first_queued_lane][b])
+        first_segment = first_segment + 1'b1;
+      if (OWED_W'(second_place) >= lane_bound[second_queued_lane][b])
+        second_segment = second_segment + 1'b1;
     end
     first_rank  = {first_segment, first_queued_lane, first_place};
     second_rank = {second_segment, second_queued_lane, second_place};

@@ -5,8 +5,8 @@ module kg_mgr_jobs_formal
   import kg_csr_pkg::*;
   import kg_build_pkg::*;
 #(
-    parameter  int DEPTH      = 3,
-    localparam int TALLY_W    = $clog2(DEPTH + 2) + 1
+    parameter  int DEPTH   = 3,
+    localparam int TALLY_W = $clog2(DEPTH + 2) + 1
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -269,7 +269,8 @@ module kg_mgr_jobs_formal
       a_queue_pointers :
       assert ((int'(u_jobs.u_queue.read_ptr) + int'(u_jobs.queue_level)) % DEPTH ==
               int'(u_jobs.u_queue.write_ptr));
-      a_host_tally : assert (TALLY_W'(pushed - taken) == TALLY_W'(u_jobs.queue_level) + TALLY_W'(host_held));
+      a_host_tally :
+      assert (TALLY_W'(pushed - taken) == TALLY_W'(u_jobs.queue_level) + TALLY_W'(host_held));
       a_held_one : assert (!(host_held && reacq_held));
       a_held_valid : assert ((host_held || reacq_held) == u_jobs.out_valid);
       if (host_held) begin
@@ -302,10 +303,12 @@ module kg_mgr_jobs_formal
         a_reacq_fresh : assert (reacq_armed && !reacq_done && reacq_held);
       end
       if (host_armed && !host_done) begin
-        a_host_counted : assert (host_ahead < TALLY_W'(u_jobs.queue_level) || (host_held && host_index == taken));
+        a_host_counted :
+        assert (host_ahead < TALLY_W'(u_jobs.queue_level) || (host_held && host_index == taken));
       end
       if (host_held && u_jobs.out_job.gen[0]) begin
-        a_host_out : assert (host_armed && !host_done && host_index == taken && u_jobs.out_job == host_copy);
+        a_host_out :
+        assert (host_armed && !host_done && host_index == taken && u_jobs.out_job == host_copy);
       end
       if (host_held && host_armed && !host_done && host_index == taken) begin
         a_host_out_marked : assert (u_jobs.out_job.gen[0]);
@@ -316,7 +319,8 @@ module kg_mgr_jobs_formal
                 (u_jobs.out_job == reacq_copy || (reacq_copy_reuse && u_jobs.out_job == reacq_rebuilt)));
       end
       if (reacq_held && u_jobs.out_job.gen[0] && u_jobs.out_reuse) begin
-        a_reacq_out_window : assert (reacq_copy_reuse && u_jobs.out_job == reacq_copy &&
+        a_reacq_out_window :
+        assert (reacq_copy_reuse && u_jobs.out_job == reacq_copy &&
                                      u_jobs.out_window == reacq_copy_window);
       end
       if (reacq_armed && !reacq_done) begin
@@ -336,7 +340,8 @@ module kg_mgr_jobs_formal
       if (started && rst_n && k < int'(u_jobs.queue_level)) begin
         a_slot_host : assert (!entry.reacq);
         if (entry.gen[0]) begin
-          a_slot_marked : assert (host_armed && !host_done && host_ahead == TALLY_W'(k) && entry == host_copy);
+          a_slot_marked :
+          assert (host_armed && !host_done && host_ahead == TALLY_W'(k) && entry == host_copy);
         end
         if (host_armed && !host_done && host_ahead == TALLY_W'(k)) begin
           a_slot_followed : assert (entry.gen[0]);
