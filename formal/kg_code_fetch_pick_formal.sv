@@ -4,6 +4,10 @@ module kg_code_fetch_pick_formal
   import kg_pkg::*;
   import kg_build_pkg::*;
 #(
+    parameter  bit CHECK_WAIT = 1'b1,
+    parameter  bit CHECK_GAP  = 1'b0,
+    parameter  int GRANT_WAIT = 7,
+    parameter  int PICK_GAP   = 7,
     localparam int PICK_WIDTH = 6 * CHANNELS_PER_LANE,
     localparam int PICK_W     = $clog2(PICK_WIDTH),
     localparam int WAIT_W     = PICK_W + 1
@@ -125,10 +129,38 @@ module kg_code_fetch_pick_formal
 
   // Check that a requester waits fewer picks of its class than there are requesters
   always_comb begin
-    if (started && rst_n) begin
+    if (CHECK_WAIT && started && rst_n) begin
       a_starved_wait : assert (int'(starved_wait) < PICK_WIDTH);
       a_fill_wait : assert (int'(fill_wait) < PICK_WIDTH);
       a_normal_wait : assert (int'(normal_wait) < PICK_WIDTH);
+    end
+  end
+
+  // Grant a held read request within GRANT_WAIT cycles, as the store's round robin does
+  localparam int GAP_W = $clog2(GRANT_WAIT + PICK_GAP + 1);
+
+  logic [GAP_W-1:0] grant_wait;
+  logic [GAP_W-1:0] pick_gap;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !rd_req || rd_gnt) grant_wait <= '0;
+    else if (grant_wait != '1) grant_wait <= grant_wait + 1'b1;
+  end
+
+  always_comb begin
+    if (CHECK_GAP && rst_n && rd_req && int'(grant_wait) == GRANT_WAIT - 1) assume (rd_gnt);
+  end
+
+  // Count the cycles since the last pick while any stream asks
+  always_ff @(posedge clk) begin
+    if (!rst_n || fire || u_fetch.needy == '0) pick_gap <= '0;
+    else if (pick_gap != '1) pick_gap <= pick_gap + 1'b1;
+  end
+
+  // Check that a pick comes within PICK_GAP cycles while any stream asks
+  always_comb begin
+    if (CHECK_GAP && started && rst_n) begin
+      a_pick_gap : assert (int'(pick_gap) < PICK_GAP);
     end
   end
 

@@ -178,4 +178,32 @@ module kg_codegen_fetch_chk
         int'(starved_wait) < PICK_WIDTH && int'(fill_wait) < PICK_WIDTH && int'(normal_wait) < PICK_WIDTH);
   end
 
+  // Pick within the longest grant wait seen while any stream asks
+  // The proofs show a pick within K cycles when every request is granted within K cycles, for K of
+  // 1 to 7, so the checker takes the longest wait of the run so far as its K.
+  logic [7:0] grant_wait;
+  logic [7:0] grant_wait_max;
+  logic [7:0] pick_gap;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_wait     <= '0;
+      grant_wait_max <= '0;
+    end else begin
+      if (!rd_req || rd_gnt) grant_wait <= '0;
+      else if (grant_wait != '1) grant_wait <= grant_wait + 1'b1;
+      if (rd_req && !rd_gnt && grant_wait + 1'b1 > grant_wait_max && grant_wait != '1) begin
+        grant_wait_max <= grant_wait + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pick_fire || needy == '0) pick_gap <= '0;
+    else if (pick_gap != '1) pick_gap <= pick_gap + 1'b1;
+  end
+
+  a_pick_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_gap <= grant_wait_max);
+
 endmodule
