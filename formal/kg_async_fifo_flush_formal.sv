@@ -2,24 +2,29 @@
 
 module kg_async_fifo_flush_formal #(
     parameter int DEPTH = 4,
-    parameter bit FRESH_FLUSH = 1'b1,
-    parameter int RD_EDGES_MIN = 1,
-    parameter int RD_EDGES_MAX = 2,
+    parameter int RD_EDGES_MIN = 6,
+    parameter int RD_EDGES_MAX = 10,
+    parameter int READ_EDGES = 2,
     localparam int ADDR_W = $clog2(DEPTH),
     localparam int LEVEL_W = ADDR_W + 1,
     localparam int COUNT_W = LEVEL_W + 1,
-    localparam int EDGES_W = $clog2(RD_EDGES_MAX + 2)
+    localparam int EDGES_W = $clog2(READ_EDGES + 1)
 ) (
-    input logic wr_clk,
+    input logic clock,
+    input logic wr_tick,
+    input logic rd_tick,
     input logic wr_rst_n,
     input logic wr_valid,
-    input logic rd_clk,
     input logic rd_rst_n,
     input logic rd_flush,
     input logic rd_pop,
     input logic watch
 );
 
+  logic               wr_clk;
+  logic               rd_clk;
+  logic               wr_enable;
+  logic               rd_enable;
   logic               wr_data;
   logic               rd_data;
   logic [LEVEL_W-1:0] rd_level;
@@ -28,8 +33,6 @@ module kg_async_fifo_flush_formal #(
   logic               rd_overflow;
   logic               wr_started = 1'b0;
   logic               rd_started = 1'b0;
-  logic               wr_held = 1'b1;
-  logic               rd_held = 1'b1;
   logic               write;
   logic               read;
   logic               pick;
@@ -40,10 +43,20 @@ module kg_async_fifo_flush_formal #(
   logic               watch_flushed = 1'b0;
   logic               watch_old = 1'b0;
   logic               watch_read = 1'b0;
-  logic [        1:0] wr_periods = '0;
-  logic [        1:0] rd_period = '0;
   logic [EDGES_W-1:0] rd_edges = '0;
-  logic               wr_short = 1'b0;
+
+  // Gate one global clock into the two FIFO clocks
+  // The script turns each gate into a clock enable, so a step of the proof is one clock event:
+  // a write edge, a read edge or both at once.
+  always_latch begin
+    if (!clock) begin
+      wr_enable = wr_tick;
+      rd_enable = rd_tick;
+    end
+  end
+
+  assign wr_clk = clock & wr_enable;
+  assign rd_clk = clock & rd_enable;
 
   kg_async_fifo #(
       .WIDTH       (1),
@@ -66,45 +79,28 @@ module kg_async_fifo_flush_formal #(
       .rd_overflow  (rd_overflow)
   );
 
-  // Keep RD_EDGES_MIN to RD_EDGES_MAX read clock edges in every write clock period
-  // A read edge in the step of a write edge belongs to the period that ends there. The
-  // minimum is checked without such an edge, which only narrows the clocks allowed.
-  always_ff @(posedge wr_clk) begin
-    wr_periods <= wr_periods + 1'b1;
-    wr_short   <= rd_period != wr_periods || rd_edges < EDGES_W'(RD_EDGES_MIN);
-  end
-
-  always_ff @(posedge rd_clk) begin
-    if (rd_period != wr_periods) begin
-      rd_period <= wr_periods;
-      rd_edges  <= EDGES_W'(1);
-    end else if (rd_edges <= EDGES_W'(RD_EDGES_MAX)) begin
-      rd_edges <= rd_edges + 1'b1;
-    end
-  end
-
+  // Keep at least READ_EDGES read edges in every write clock period
+  // A read edge in the step of a write edge belongs to the period that ends there, so it is not
+  // counted. The first period is free, and no maximum is assumed, because the script cuts both
+  // settling flags free and nothing else in the FIFO depends on a slow read clock.
   always_comb begin
-    assume (!wr_short);
-    assume (rd_edges <= EDGES_W'(RD_EDGES_MAX));
+    assume (wr_tick || rd_tick);
+    if (wr_tick && wr_started) assume (rd_edges == EDGES_W'(READ_EDGES));
   end
 
-  // Hold both resets until each side has seen an edge, then reset or flush either side
+  always_ff @(posedge clock) begin
+    if (wr_tick) rd_edges <= '0;
+    else if (rd_tick && rd_edges != EDGES_W'(READ_EDGES)) rd_edges <= rd_edges + 1'b1;
+  end
+
+  // Hold both resets until each side has seen an edge
+  // After that a reset of either side or a read flush may start in any cycle, also inside a
+  // handshake or in its tail, and last for any time.
   always_ff @(posedge wr_clk) wr_started <= 1'b1;
   always_ff @(posedge rd_clk) rd_started <= 1'b1;
 
   always_comb begin
     if (!wr_started || !rd_started) assume (!wr_rst_n && !rd_rst_n);
-  end
-
-  // Start a flush or reset on a side only while that side is out of a handshake, with FRESH_FLUSH
-  // Without FRESH_FLUSH a flush or reset may start in any cycle, inside a handshake or in its tail.
-  // A flush or reset can be held for any time once started.
-  always_ff @(posedge wr_clk) wr_held <= !wr_rst_n;
-  always_ff @(posedge rd_clk) rd_held <= !rd_rst_n || rd_flush;
-
-  always_comb begin
-    if (FRESH_FLUSH && wr_started && !wr_rst_n && !wr_held) assume (!u_fifo.wr_busy);
-    if (FRESH_FLUSH && rd_started && (!rd_rst_n || rd_flush) && !rd_held) assume (!rd_busy);
   end
 
   // Mark the followed write with a one and every other write with a zero
@@ -170,15 +166,15 @@ module kg_async_fifo_flush_formal #(
       if (rd_rst_n) begin
         a_read_pointer : assert (u_fifo.rd_pointer == read_count[LEVEL_W-1:0]);
       end
-      if (pick && !rd_busy) begin
+      if (wr_tick && pick && !rd_busy) begin
         a_read_behind : assert (COUNT_W'(write_count - read_count) <= COUNT_W'(DEPTH));
       end
-      if (read && rd_data) begin
+      if (rd_tick && read && rd_data) begin
         a_watch_place : assert (watch_armed && read_count == watch_index);
         a_watch_once : assert (!watch_read);
         a_watch_not_old : assert (!watch_old);
       end
-      if (read && watch_armed && !watch_flushed && !watch_read && read_count == watch_index) begin
+      if (rd_tick && read && watch_armed && !watch_flushed && !watch_read && read_count == watch_index) begin
         a_watch_present : assert (rd_data);
       end
     end
