@@ -81,8 +81,8 @@ module kg_async_fifo_flush_formal #(
 
   // Keep at least READ_EDGES read edges in every write clock period
   // A read edge in the step of a write edge belongs to the period that ends there, so it is not
-  // counted. The first period is free, and no maximum is assumed, because the script cuts both
-  // settling flags free and nothing else in the FIFO depends on a slow read clock.
+  // counted. The first period is free. No maximum is assumed, because only the settling flags rely
+  // on one and the script cuts both of them free.
   always_comb begin
     assume (wr_tick || rd_tick);
     if (wr_tick && wr_started) assume (rd_edges == EDGES_W'(READ_EDGES));
