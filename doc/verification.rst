@@ -1386,8 +1386,10 @@ guarantees in simulation:
      - not checked by an assertion. The code generator's fill and the loop engine's code table
        provide them
    * - ``kg_code_fetch`` (picks)
-     - The request vectors are nested (starved within filling within needy)
-     - ``a_pick_nested``
+     - The request vectors are nested (starved within filling within needy). In the gap proofs, a
+       held read request is granted within K cycles
+     - ``a_pick_nested``, and ``a_wait_bound`` in ``kg_codegen_chk`` for the grants while the store
+       is ready
    * - ``kg_mgr_jobs``
      - A reacquisition job is offered only while the manager reports a reacquisition waiting, and
        stays offered until taken. A reuse job asks for no new snapshot
