@@ -5,13 +5,15 @@ set -uo pipefail
 top=$1
 file_list=$2
 netlist=$3
-stages=$4
+sdc=$4
 dir=$5
 clocks=$6
 threads=${7:-2}
 units=${8:-}
+synth_script=$(dirname "$(realpath "$0")")/synth.tcl
 wall=${EQUIVALENCE_WALL:-3600}
 memory=${EQUIVALENCE_MEMORY:-3}
+jobs_named=${EQUIVALENCE_JOBS:-top $units}
 
 # The checker refuses symbolic links and inputs in its own folder, so the inputs go one folder below
 dir=$(realpath -m "$dir")
@@ -30,8 +32,12 @@ for library in $SYNTH_LIBS; do
   libraries+=("'in/lib/$name'")
 done
 libraries_list=$(IFS=,; echo "${libraries[*]}")
+if [ ! -f "$netlist" ] || [ ! -f "$sdc" ]; then
+  echo "eqcheck: FAIL the netlist $netlist or the constraints $sdc are missing"
+  exit 1
+fi
 cp "$netlist" "$dir/in/net.v"
-cp -r "$(realpath "$stages")" "$dir/in/stages"
+cp "$sdc" "$dir/in/constraints.sdc"
 
 # Every unit must be a module of the netlist
 missing=0
@@ -51,6 +57,24 @@ cut_units() {
     !skip { print }
     /^endmodule/ { skip = 0 }
   ' "$dir/in/net.v" > "$dir/in/$2"
+}
+
+# Synthesize the design again with the job's boxed units as black boxes, and keep its stages as the
+# job's hints. The checker leaves out a stage in which a box of the job has no partner, so the
+# stages of the whole design, which hold every unit, give no hint to a job with boxes.
+hint_stages() {
+  local name=$1 kept=$2 boxes=$3
+  echo "eqcheck: $name: writing the stages with the other units as boxes"
+  if ! SYNTH_KEEP_UNITS="$kept" SYNTH_BLACKBOXES="$boxes" /usr/bin/time -f "%e s wall, %U s user, %M KB peak" \
+      -o "$dir/time_hint_$name.txt" gatesyn "$synth_script" "$top" "$file_list" "$dir/in/constraints.sdc" \
+      "$dir/hint_$name" 1 > "$dir/hint_$name.log" 2>&1; then
+    tail -n 20 "$dir/hint_$name.log"
+    echo "eqcheck: $name: FAIL the stages were not written"
+    return 1
+  fi
+  echo "eqcheck: $name: stages written in $(tail -n 1 "$dir/time_hint_$name.txt")"
+  rm -f "$dir/hint_$name/$top.v"
+  mv "$dir/hint_$name/stages" "$dir/in/stages_$name"
 }
 
 # Write one job: name, golden top, candidate netlist, clocks, extra reference options
@@ -79,7 +103,7 @@ golden_x: free
 coarse_cells: true
 clock: [${clock_list%, }]
 control_rule: off
-hints: ['in/stages']
+hints: ['in/stages_$name']
 threads: $threads
 budget_wall_s: $wall
 budget_rss_gb: $memory
@@ -96,24 +120,31 @@ prove() {
     eqcheck --config "job_$name.yaml" > "run_$name.log" 2>&1) || status=$?
   tail -n 2 "$dir/run_$name.log" | sed "s/^/eqcheck: $name: /"
   echo "eqcheck: $name: exit $status after $(tail -n 1 "$dir/time_$name.txt")"
-  echo "$name exit $status, $(tail -n 1 "$dir/time_$name.txt")" >> "$dir/results.txt"
+  echo "$name exit $status, $(tail -n 1 "$dir/time_$name.txt"), stages in $(tail -n 1 "$dir/time_hint_$name.txt")" \
+    >> "$dir/results.txt"
   return "$status"
 }
 
 # Prepare and prove one job: the top with every unit as a box, or one unit in place with the others
 # as boxes
 run_job() {
-  local name=$1 boxes=()
+  local name=$1 boxes=() kept=""
   for unit in $units; do
-    [ "$unit" = "$name" ] || boxes+=("$unit")
+    if [ "$unit" = "$name" ]; then
+      kept=$unit
+    else
+      boxes+=("$unit")
+    fi
   done
   cut_units "${boxes[*]}" "net_$name.v"
-  if write_job "$name" "net_$name.v" "$clocks" $(printf -- '--blackbox %s ' "${boxes[@]}"); then
+  if ! hint_stages "$name" "$kept" "${boxes[*]}"; then
+    echo "$name no stages" >> "$dir/results.txt"
+  elif write_job "$name" "net_$name.v" "$clocks" $(printf -- '--blackbox %s ' "${boxes[@]}"); then
     prove "$name"
   else
     echo "$name no reference" >> "$dir/results.txt"
   fi
-  rm -f "$dir/in/net_$name.v"
+  rm -rf "$dir/in/net_$name.v" "$dir/in/stages_$name"
 }
 
 # Run the jobs side by side, one thread each, as many at once as threads allow. Several clocks need
@@ -121,7 +152,7 @@ run_job() {
 : > "$dir/results.txt"
 job_threads=$threads
 threads=1
-for name in top $units; do
+for name in $jobs_named; do
   while [ "$(jobs -rp | wc -l)" -ge "$job_threads" ]; do
     wait -n
   done
@@ -131,7 +162,7 @@ wait
 
 # Every job must have ended with exit status 0
 failed=()
-for name in top $units; do
+for name in $jobs_named; do
   grep -q "^$name exit 0," "$dir/results.txt" || failed+=("$name")
 done
 echo "eqcheck: results"

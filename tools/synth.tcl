@@ -46,7 +46,15 @@ foreach folder $includes {
 # Keep register polarity so the netlist can be proved against the RTL
 set_design_rules -same_polarity
 
-read_rtl -top $top {*}$include_options {*}$sources
+# Leave the named units out as black boxes
+set box_options {}
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach unit $::env(SYNTH_BLACKBOXES) {
+    lappend box_options -blackbox $unit
+  }
+}
+
+read_rtl -top $top {*}$include_options {*}$box_options {*}$sources
 
 # Keep the named units whole, with the ports of the text, so each can be proved alone
 if {[info exists ::env(SYNTH_KEEP_UNITS)] && $::env(SYNTH_KEEP_UNITS) ne ""} {
