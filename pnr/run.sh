@@ -57,7 +57,7 @@ if timed "$out/flow_time.txt" make -C "$work" -f "$flow_home/Makefile" \
 
   # Prove the routed netlist equal to the RTL, the top with the units as boxes and each unit in place
   step "equivalence of the routed netlist, log in $out/eqcheck.log"
-  if timed "$out/eqcheck_time.txt" $EQUIVALENCE_RUN $top rtl/kg_b1c_pnr.f "$results/6_final.v" "$out/synth/stages" \
+  if timed "$out/eqcheck_time.txt" $EQUIVALENCE_RUN $top rtl/kg_b1c_pnr.f "$results/6_final.v" syn/kg_b1c_survey.sdc \
       "$out/eqcheck" "clk_core ant0_clk ant1_clk" "$cores" "$units" > "$out/eqcheck.log" 2>&1; then
     sed -n '/^eqcheck: results/,$p' "$out/eqcheck.log"
   else
