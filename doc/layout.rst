@@ -83,10 +83,19 @@ netlist is not proved in one job.
    parameters that only the instantiation in ``kg_b1c_core`` sets.
 
 For each job the reference is written from the RTL with the boxed units as black boxes, and the
-candidate is a copy of the routed netlist without those modules. The jobs run side by side on one
-thread each, the slowest first. Every job must end with exit status 0 within its own budget of
-3,600 s and 3 GB (``EQUIVALENCE_WALL`` and ``EQUIVALENCE_MEMORY`` change them). A job that ends any other way fails the step, as does a unit
-that the routed netlist no longer has as a module.
+candidate is a copy of the routed netlist without those modules. Each job is guided by the stages
+of a synthesis of its own, run with the constraints of the first step, in which the boxed units are
+black boxes and the proved unit is kept in place. The checker takes a stage as a hint only where
+every box of the job has a partner in it, so the stages of the first step, which hold all ten
+units, guide no job. The hints steer the search for related registers and are not believed, so
+they change how long a job takes but not what it proves.
+
+The jobs run side by side on one thread each, the top first and then the units in the order of
+``pnr/run.sh``, which puts the four slowest first. Every job must end with exit status 0 within its
+own budget of 3,600 s and 3 GB (``EQUIVALENCE_WALL`` and ``EQUIVALENCE_MEMORY`` change them), which
+does not count the synthesis of its stages. A job that ends any other way fails the step, as does a
+unit that the routed netlist no longer has as a module. You can run chosen jobs again on their own
+with ``EQUIVALENCE_JOBS`` (for example ``kg_loop_engine``), as ``tools/README.rst`` describes.
 
 Every job compares registers freely, not one to one, and requires each power-up state of the
 netlist to behave as some power-up state of the RTL (mode ``replace``). An unknown value of the RTL
@@ -187,27 +196,17 @@ a figure in it is missing. It also prints the wall time and peak memory of each 
 Results
 -------
 
-``make pnr PNR_CORES=3`` was called twice on the design RTL of commit aa13537 (merged into the
-layout work as f772380), on a machine shared with other jobs.
+``make pnr PNR_CORES=3`` was called on commit 9182f5e, which is the design RTL of the tag
+``final-rtl`` (commit d31505d) with the proof's hints of commits 4ea6d51 and 9182f5e, on a machine
+shared with other jobs. It started from an empty build folder, took 47.1 minutes and passed
+every step: synthesis, the layout, the layout checks, all eleven proof jobs and the gate-level run.
 
-The first call, on f772380, took 32.7 minutes and passed synthesis, the layout and the layout
-checks. Every proof job was then refused within 6 s, because the top module of the routed netlist
-had 13 nets without a driver. Each of them reached only unit
-inputs that nothing inside the unit reads. Resizing left 2 of them and the clock tree stage 11, and
-for 2 of the 11 that stage had also taken out the driver, an inverter in ``kg_regfile``. The
-gate-level run did not compile, because the file list that ``pnr/run.sh`` writes lacked the package
-of the top testbench's latency monitor. Commits 0a2a8dd to cb5a4f1 mend both, as ``tools/README.rst``
-describes.
-
-The second call, on cb5a4f1, took 51.6 minutes and failed in one step. Synthesis, the layout, the
-layout checks, ten of the eleven proof jobs and the gate-level run passed. The ``kg_loop_engine`` job
-ended after 1,617 s with no answer (exit 2), which fails the step. The checker found no relation
-between the registers of the two designs, and it read none of the synthesis stages as hints,
-because in each stage a unit box had no partner. It proposed naming the reset (``rst_core_n`` = 0),
-which no job does, since every job proves all power-up states without a reset. The job was not run
-again, with or without a reset, before the deadline of this work. The synthesized netlist's job for
-``kg_loop_engine`` had passed in 1,691 s on earlier RTL (1ea527c), and the routed netlist of this
-call differs from it in the restaged loop filter and subcarrier loop and in the layout repairs.
+An earlier call on d31505d wrote the same synthesized and routed netlists byte for byte, and
+passed every step but the proof, which refused to start because the proof script was changed
+during the call and no longer took the arguments that the running ``pnr/run.sh`` gave it. On that routed netlist the ``kg_loop_engine`` job, run alone with its own
+stages, proved the unit equal in 283 s (exit 0). On the previous RTL (cb5a4f1), with the stages of
+the full synthesis as hints, the same job had ended after 1,617 s without an answer (exit 2). All
+eleven jobs with their own stages also proved the synthesized netlist of d31505d equal.
 
 .. list-table::
    :header-rows: 1
@@ -216,88 +215,105 @@ call differs from it in the restaged loop filter and subcarrier loop and in the 
    * - Figure
      - Result
    * - Cells after synthesis
-     - 445,392, of which 111,922 are registers, with the 58 SRAM macros, 144,335 um\ :sup:`2`
+     - 445,372, of which 111,923 are registers, with the 58 SRAM macros, 144,287 um\ :sup:`2`
    * - Worst slack after synthesis (slow corner, ideal clock)
-     - -21.1 ps in the manager (``predict_shift``, 2 endpoints). Every other unit has 85.8 ps or
-       more, the closest being the front end's slot timer (85.8 ps) and the loop divider (121.0
-       ps). Synthesis's own layout estimate calls the clock met with 3 ps to spare
+     - 57.7 ps in the loop filter (``u_loop/u_track``, ``pll_freq``), no failing endpoint. Every
+       other unit has 107.0 ps or more, the closest being the front end's slot timer. Synthesis's
+       own layout estimate calls the clock met with 43 ps to spare
    * - Synthesis time and memory
-     - 137 s wall at 3 threads (190 s of processor time), 3.1 GB
+     - 203 s wall at 3 threads (169 s of processor time), 3.1 GB
    * - Layout time and memory
-     - 1,302 s wall for the flow (20.5 minutes in its steps, of which clock tree 292 s, global
-       routing 206 s and detailed routing 250 s), 5.8 GB at most
+     - 1,518 s wall for the flow (24.2 minutes in its steps, of which clock tree 343 s, global
+       routing 247 s and detailed routing 219 s), 5.9 GB at most
    * - Setup slack, routed, extracted wires
-     - 415.7 ps at the slow corner and 1,241.3 ps at the fast corner, no failing endpoint
+     - 391.4 ps at the slow corner and 1,294.2 ps at the fast corner, no failing endpoint
    * - Hold slack, routed, extracted wires
-     - 31.1 ps at the slow corner and 15.1 ps at the fast corner, no failing endpoint
+     - 46.7 ps at the slow corner and 15.6 ps at the fast corner, no failing endpoint
    * - Routing
-     - 497,558 signal nets, none without wires, no DRC violation reported by the router
+     - 508,977 signal nets, none without wires, no DRC violation reported by the router
    * - Port delays
      - all 376 port bits but the three clocks have both a minimum and a maximum delay in
        ``6_final.sdc``
    * - Top-level nets mended by the layout hook
-     - 8 unit inputs in 6 nets were joined to their drivers' nets, 4 after resizing and 4 after
-       the clock tree stage, and no net was left without a driver. The clock tree stage removed no
-       buffer
+     - none. At every stage the hook found no undriven top-level net
    * - Equivalence of the routed netlist
-     - ten jobs equivalent (exit 0) and ``kg_loop_engine`` without an answer (exit 2), in
-       1,619 s wall at three jobs at a time and 0.94 GB at most, as the table below gives
+     - all eleven jobs equivalent (exit 0), in 1,061 s wall at three jobs at a time and 2.0 GB at
+       most, as the table below gives
    * - Gate-level run
      - ``top_smoke`` passed on the synthesized netlist from unknown values (12 checks, 0 failed,
-       35 s wall), and the output checker found every control output known on all 14,655 core
+       41 s wall), and the output checker found every control output known on all 14,655 core
        cycles after reset
 
-.. list-table:: Proof of the routed netlist of the second call, three jobs at a time, one thread each
+In the table below, the wall time of a job does not count the synthesis of its stages, which
+took from 1 s (top) to 73 s (``kg_acq_engine``). The checker reports whether the stages served. In
+the ``kg_acq_engine`` job it ran out of its share of time or memory while reading them, and in the
+``kg_chan_mgr`` job its share of the budget ran out with compare points open, so these two jobs were
+proved by the search alone. They took the longest, and each ended within a quarter of its budget
+of 3,600 s.
+
+.. list-table:: Proof of the routed netlist, three jobs at a time, one thread each
    :header-rows: 1
 
    * - Job
      - Result
+     - Stages
      - Wall time
      - Peak memory
    * - ``top``
      - exit 0, equivalent
-     - 5 s
-     - 0.07 GB
+     - served
+     - 3 s
+     - 0.09 GB
    * - ``kg_loop_engine``
-     - exit 2, no answer
-     - 1,617 s
-     - 0.94 GB
+     - exit 0, equivalent
+     - served
+     - 255 s
+     - 1.84 GB
    * - ``kg_lane_array``
      - exit 0, equivalent
-     - 198 s
-     - 0.85 GB
+     - served
+     - 290 s
+     - 1.95 GB
    * - ``kg_acq_engine``
      - exit 0, equivalent
-     - 499 s
-     - 0.91 GB
+     - left out
+     - 834 s
+     - 2.00 GB
    * - ``kg_chan_mgr``
      - exit 0, equivalent
-     - 496 s
-     - 0.76 GB
+     - left out
+     - 725 s
+     - 1.39 GB
    * - ``kg_dma``
      - exit 0, equivalent
-     - 119 s
-     - 0.48 GB
+     - served
+     - 87 s
+     - 0.79 GB
    * - ``kg_sample_front``
      - exit 0, equivalent
-     - 74 s
-     - 0.41 GB
+     - served
+     - 34 s
+     - 0.36 GB
    * - ``kg_regfile``
      - exit 0, equivalent
-     - 53 s
-     - 0.44 GB
+     - served
+     - 127 s
+     - 0.56 GB
    * - ``kg_codegen``
      - exit 0, equivalent
-     - 13 s
-     - 0.40 GB
+     - served
+     - 37 s
+     - 0.37 GB
    * - ``kg_sec_sync``
      - exit 0, equivalent
-     - 10 s
-     - 0.38 GB
+     - served
+     - 18 s
+     - 0.25 GB
    * - ``kg_meas_latch``
      - exit 0, equivalent
-     - 10 s
-     - 0.38 GB
+     - served
+     - 11 s
+     - 0.23 GB
 
 Full survey build
 -----------------
@@ -449,9 +465,10 @@ Known limits
   of the fast-corner timing.
 * Keeping the units costs timing in synthesis, because no logic crosses a unit port. The worst
   slack of synthesis went from -132.1 ps with the design flat to -211.0 ps with the units kept,
-  before the out-of-range reads were defined, and was -111.3 ps after. On the release RTL it is
-  -21.1 ps, in the manager alone (see Synthesis margin below). The layout repairs close it, but the
-  margin of 50 ps that synthesis should leave each unit is not met there.
+  before the out-of-range reads were defined, and was -111.3 ps after. On the release RTL it was
+  -21.1 ps, in the manager alone (see Synthesis margin above), which missed the margin of 50 ps that
+  synthesis should leave each unit. On the RTL of ``final-rtl`` it is 57.7 ps, in the loop filter,
+  so the margin is met there.
 * The proof is split at the ports of the ten units. A job compares the boxed units at their pins
   only, so a fault that the netlist and the RTL share at a unit port, or in the boxes themselves, is
   left to the job of that unit. Glitches and clock crossings are not checked, because the design has
