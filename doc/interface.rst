@@ -91,7 +91,8 @@ Survey top ports
    * - ``irq``
      - out
      - 1
-     - Interrupt level, high while any enabled interrupt status bit is set
+     - Interrupt level, registered, high from the cycle after an enabled interrupt status bit is
+       set until the cycle after the last one is cleared or disabled
 
 Lite top ports
 ==============
@@ -216,7 +217,8 @@ and the outcome. Where the order is free, the table says so.
        lite.
    * - Host job push to a full job queue
      - The push is dropped, counted in ``MGR_JOBS.REFUSED_COUNT`` and reported in
-       ``IRQ_STATUS.JOB_REFUSED``. The jobs already queued keep their order.
+       ``IRQ_STATUS.JOB_REFUSED``, also when a job leaves the queue in the same cycle. The jobs
+       already queued keep their order.
    * - Reacquisition search and the head of the host job queue, both waiting for the acquisition
        engine
      - The reacquisition search goes first. A host job leaves the queue only in a cycle in which the
@@ -241,12 +243,14 @@ and the outcome. Where the order is free, the table says so.
        result is stale and is only reported as a ``RESULT`` event.
    * - Events from the result, loss and decision sources in one cycle
      - Each source has a one-event holding register, and the holding registers enter the event queue one
-       per cycle, losses first. An event that finds its holding register full is dropped and counted in
-       ``MGR_EVENTS.DROP_COUNT``.
+       per cycle, losses first. A loss or decision event that finds its holding register full is dropped
+       and counted in ``MGR_EVENTS.DROP_COUNT``. A search result waits in the acquisition engine until
+       the result holding register is free.
    * - ``EVENT_POP`` and a new event in one cycle
      - The pop drops the oldest event, and the event window shows the next one from the following
-       cycle. An event that reaches a full queue is dropped and counted in ``MGR_EVENTS.DROP_COUNT``.
-       Every event that enters the queue sets ``IRQ_STATUS.MGR_EVENT``.
+       cycle. An event that reaches a full queue is dropped and counted in ``MGR_EVENTS.DROP_COUNT``,
+       also in the cycle of a pop, because the pop frees its entry only from the next cycle. Every
+       event that enters the queue sets ``IRQ_STATUS.MGR_EVENT``.
    * - A job choosing its snapshot bank and a hint for another antenna
      - The job's antenna decides what the capturing bank captures while the job chooses its bank. The
        hint decides it at all other times.
