@@ -2191,9 +2191,8 @@ search, and must clear their request at once and never be searched again in the 
      - 859 s, 676 s
 
 The six top-level runs above were made again on commit fcdedb5 of ``main``, with
-``top_reacq_retries`` added. Its RTL differs from the tag only in the bound checkers, which check
-more of the FIFO pointers, the dump queue and the job queue. Every run passed with the same checks
-and the same log as on the tag. The wall and processor seconds were 814 s and 797 s for
+``top_reacq_retries`` added. Its RTL differs from the tag only in the bound checkers under
+``rtl/chk/``. Every run passed with the same checks and the same log as on the tag. The wall and processor seconds were 814 s and 797 s for
 ``top_reacq`` in lite, 1,190 s and 1,191 s in survey, 848 s and 697 s for ``top_reacq_stop`` in
 lite, 1,241 s and 1,123 s in survey, 680 s and 560 s for ``top_reacq_retries`` in lite and 709 s
 and 626 s in survey.
