@@ -19,7 +19,7 @@ jobs_named=${EQUIVALENCE_JOBS:-top $units}
 dir=$(realpath -m "$dir")
 rm -rf "$dir"
 mkdir -p "$dir/in/lib"
-echo "eqcheck: $top from $file_list against $netlist in $dir"
+echo "equivalence: $top from $file_list against $netlist in $dir"
 
 # Unpack the libraries
 libraries=()
@@ -33,7 +33,7 @@ for library in $SYNTH_LIBS; do
 done
 libraries_list=$(IFS=,; echo "${libraries[*]}")
 if [ ! -f "$netlist" ] || [ ! -f "$sdc" ]; then
-  echo "eqcheck: FAIL the netlist $netlist or the constraints $sdc are missing"
+  echo "equivalence: FAIL the netlist $netlist or the constraints $sdc are missing"
   exit 1
 fi
 cp "$netlist" "$dir/in/net.v"
@@ -43,7 +43,7 @@ cp "$sdc" "$dir/in/constraints.sdc"
 missing=0
 for unit in $units; do
   if ! grep -q "^module $unit\b" "$dir/in/net.v"; then
-    echo "eqcheck: FAIL the netlist has no module $unit"
+    echo "equivalence: FAIL the netlist has no module $unit"
     missing=1
   fi
 done
@@ -64,15 +64,15 @@ cut_units() {
 # stages of the whole design, which hold every unit, give no hint to a job with boxes.
 hint_stages() {
   local name=$1 kept=$2 boxes=$3
-  echo "eqcheck: $name: writing the stages with the other units as boxes"
+  echo "equivalence: $name: writing the stages with the other units as boxes"
   if ! SYNTH_KEEP_UNITS="$kept" SYNTH_BLACKBOXES="$boxes" /usr/bin/time -f "%e s wall, %U s user, %M KB peak" \
       -o "$dir/time_hint_$name.txt" gatesyn "$synth_script" "$top" "$file_list" "$dir/in/constraints.sdc" \
       "$dir/hint_$name" 1 > "$dir/hint_$name.log" 2>&1; then
     tail -n 20 "$dir/hint_$name.log"
-    echo "eqcheck: $name: FAIL the stages were not written"
+    echo "equivalence: $name: FAIL the stages were not written"
     return 1
   fi
-  echo "eqcheck: $name: stages written in $(tail -n 1 "$dir/time_hint_$name.txt")"
+  echo "equivalence: $name: stages written in $(tail -n 1 "$dir/time_hint_$name.txt")"
   rm -f "$dir/hint_$name/$top.v"
   mv "$dir/hint_$name/stages" "$dir/in/stages_$name"
 }
@@ -81,14 +81,14 @@ hint_stages() {
 write_job() {
   local name=$1 candidate=$2 job_clocks=$3
   shift 3
-  echo "eqcheck: $name: writing the reference"
+  echo "equivalence: $name: writing the reference"
   if ! gatesyn ref --top "$top" $(printf -- '--lib %s ' "$dir"/in/lib/*) -o "$dir/in/ref_$name.v" \
       --findings "$dir/in/findings_$name.txt" "$@" -f "$file_list" > "$dir/ref_$name.log" 2>&1; then
     tail -n 20 "$dir/ref_$name.log"
-    echo "eqcheck: $name: FAIL the reference was not written"
+    echo "equivalence: $name: FAIL the reference was not written"
     return 1
   fi
-  echo "eqcheck: $name: findings $(cut -d' ' -f1 "$dir/in/findings_$name.txt" | sort | uniq -c | xargs)"
+  echo "equivalence: $name: findings $(cut -d' ' -f1 "$dir/in/findings_$name.txt" | sort | uniq -c | xargs)"
   local clock_list
   clock_list=$(printf "'%s', " $job_clocks)
   cat > "$dir/job_$name.yaml" << EOF
@@ -115,11 +115,11 @@ EOF
 # Run one job and keep its verdict
 prove() {
   local name=$1 status=0
-  echo "eqcheck: $name: proving"
+  echo "equivalence: $name: proving"
   (cd "$dir" && /usr/bin/time -f "%e s wall, %U s user, %M KB peak" -o "time_$name.txt" \
     eqcheck --config "job_$name.yaml" > "run_$name.log" 2>&1) || status=$?
-  tail -n 2 "$dir/run_$name.log" | sed "s/^/eqcheck: $name: /"
-  echo "eqcheck: $name: exit $status after $(tail -n 1 "$dir/time_$name.txt")"
+  tail -n 2 "$dir/run_$name.log" | sed "s/^/equivalence: $name: /"
+  echo "equivalence: $name: exit $status after $(tail -n 1 "$dir/time_$name.txt")"
   echo "$name exit $status, $(tail -n 1 "$dir/time_$name.txt"), stages in $(tail -n 1 "$dir/time_hint_$name.txt")" \
     >> "$dir/results.txt"
   return "$status"
@@ -165,11 +165,15 @@ failed=()
 for name in $jobs_named; do
   grep -q "^$name exit 0," "$dir/results.txt" || failed+=("$name")
 done
-echo "eqcheck: results"
-sed 's/^/eqcheck:   /' "$dir/results.txt"
+echo "equivalence: results"
+sed 's/^/equivalence:   /' "$dir/results.txt"
 
 if [ ${#failed[@]} -gt 0 ]; then
-  echo "eqcheck: FAIL ${failed[*]}"
+  for name in "${failed[@]}"; do
+    grep -hE "REJECTED|NOT VERIFIED|INCONCLUSIVE" "$dir/run_$name.log" 2> /dev/null | head -n 20 |
+      sed "s/^/equivalence: $name: /"
+  done
+  echo "equivalence: FAIL ${failed[*]}"
   exit 1
 fi
-echo "eqcheck: equivalent, $(wc -l < "$dir/results.txt") jobs"
+echo "equivalence: equivalent, $(wc -l < "$dir/results.txt") jobs"
