@@ -59,7 +59,7 @@ cannot run. Every output goes to ``build/pnr``.
    flow runs in ``build/pnr/flow`` and its log is ``build/pnr/flow.log``.
 #. The layout checks of ``pnr/check.py`` on the flow's reports.
 #. The equivalence proof of the routed netlist (``6_final.v``) against the RTL, in
-   ``build/pnr/eqcheck``, with its log in ``build/pnr/eqcheck.log``.
+   ``build/pnr/equivalence``, with its log in ``build/pnr/equivalence.log``.
 #. A gate-level run of ``top_smoke`` on the synthesized netlist, started from unknown values, with
    the output checker ``rtl/chk/kg_top_outputs_chk.sv`` bound to the top.
 
@@ -200,6 +200,10 @@ Results
 ``final-rtl`` (commit d31505d) with the proof's hints of commits 4ea6d51 and 9182f5e, on a machine
 shared with other jobs. It started from an empty build folder, took 47.1 minutes and passed
 every step: synthesis, the layout, the layout checks, all eleven proof jobs and the gate-level run.
+After that call, the proof's folder and log were renamed from ``eqcheck`` to ``equivalence``, and
+the lines that a failed job prints moved from ``pnr/run.sh`` into the proof script. The proof
+script was then run by hand on the routed netlist of that call for the top and ``kg_meas_latch``
+jobs only. ``make pnr`` was not called again on the renamed script.
 
 An earlier call on d31505d wrote the same synthesized and routed netlists byte for byte, and
 passed every step but the proof, which refused to start because the proof script was changed

@@ -56,17 +56,16 @@ if timed "$out/flow_time.txt" make -C "$work" -f "$flow_home/Makefile" \
     failures+=(layout-checks)
 
   # Prove the routed netlist equal to the RTL, the top with the units as boxes and each unit in place
-  step "equivalence of the routed netlist, log in $out/eqcheck.log"
-  if timed "$out/eqcheck_time.txt" $EQUIVALENCE_RUN $top rtl/kg_b1c_pnr.f "$results/6_final.v" syn/kg_b1c_survey.sdc \
-      "$out/eqcheck" "clk_core ant0_clk ant1_clk" "$cores" "$units" > "$out/eqcheck.log" 2>&1; then
-    sed -n '/^eqcheck: results/,$p' "$out/eqcheck.log"
+  step "equivalence of the routed netlist, log in $out/equivalence.log"
+  if timed "$out/equivalence_time.txt" $EQUIVALENCE_RUN $top rtl/kg_b1c_pnr.f "$results/6_final.v" syn/kg_b1c_survey.sdc \
+      "$out/equivalence" "clk_core ant0_clk ant1_clk" "$cores" "$units" > "$out/equivalence.log" 2>&1; then
+    sed -n '/^equivalence: results/,$p' "$out/equivalence.log"
   else
-    grep -E "REJECTED|NOT VERIFIED|INCONCLUSIVE" "$out/eqcheck.log" | head -n 20
-    sed -n '/^eqcheck: results/,$p' "$out/eqcheck.log"
-    tail -n 3 "$out/eqcheck.log"
+    sed -n '/^equivalence: results/,$p' "$out/equivalence.log"
+    tail -n 3 "$out/equivalence.log"
     failures+=(equivalence)
   fi
-  step "equivalence took $(cat "$out/eqcheck_time.txt")"
+  step "equivalence took $(cat "$out/equivalence_time.txt")"
 else
   tail -n 40 "$out/flow.log"
   failures+=(layout)
