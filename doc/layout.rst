@@ -200,7 +200,7 @@ Results
 ``final-rtl`` (commit d31505d) with the proof's hints of commits 4ea6d51 and 9182f5e, on a machine
 shared with other jobs. It started from an empty build folder, took 47.1 minutes and passed
 every step: synthesis, the layout, the layout checks, all eleven proof jobs and the gate-level run.
-After that call, the proof's folder and log were renamed from ``eqcheck`` to ``equivalence``, and
+After that call, the proof's folder and log were renamed after the step (``equivalence``), and
 the lines that a failed job prints moved from ``pnr/run.sh`` into the proof script. The proof
 script was then run by hand on the routed netlist of that call for the top and ``kg_meas_latch``
 jobs only. ``make pnr`` was not called again on the renamed script.
