@@ -1064,10 +1064,10 @@ proof, so the induction proves them together with ``a_dump_order``.
      - unbounded (k-induction)
      - pass, 25.0 s
    * - ``kg_dump_queue_order_survey``
-     - ``kg_dump_queue``, survey lanes (6), 4 events per lane queue, 4 batches
+     - ``kg_dump_queue``, survey lanes (6), 16 events per lane queue, 4 batches
      - as above
      - unbounded (k-induction)
-     - pass, 19.7 s
+     - pass, 174 s
    * - ``kg_dump_queue_reach``
      - ``kg_dump_queue``, lite lanes, 2 events per lane queue, 2 batches
      - The second tagged event is taken after the first (``c_second_taken``), and a batch drains
@@ -1156,7 +1156,9 @@ and for PDR on the order in which it happens to find its clauses. The asynchrono
 took 118 s here and 362 s of wall time (132 s of processor time) in a run of that proof alone at the
 same load, the dump queue's order proof 25 s here and 56 s in another run, the depth-4 proof of the
 asynchronous FIFO 43 to 99 s in earlier runs, and the wait proof of the channel manager 138 s in a
-run under heavier load.
+run under heavier load. ``kg_dump_queue_order_survey`` had 4 events per lane queue in that run (19.7
+s), and its row comes from a later run of the dump queue's proofs alone, at 16 events, in which the
+lite order proof took 27.1 s. With it, ``make formal`` takes about 590 s of wall time at that load.
 
 The channel manager's rows come from a run of ``formal/run.sh`` after the shared reacquisition window
 was added. With that change, the owner, wait and release proofs first failed at step 10. A channel
@@ -1173,10 +1175,11 @@ finished after 15 minutes with 6 lanes or with 3 events and 3 batches. With the 
 invariants added, every assertion of the harness follows from itself one step earlier, so a
 k-induction of depth 1 proves the order, and every reachable state of the proved sizes is covered,
 the full ones included. In one-off runs on the loaded machine the induction took 5 s with 6 lanes and
-2 events and 2 batches, 9 s with 2 lanes and 4 and 4, 53 s with 4 events and 16 batches and 114 s
-with 8 and 8. The induction of the counts alone at the design's 16 events and 64 batches had not
-finished after 400 s. The tasks are the lite lanes with the design's 16 events per lane queue and 4
-batches, and the survey build's 6 lanes with 4 and 4, within the time of ``make formal``. The cover task
+2 events and 2 batches, 20 to 28 s with 6 lanes and 4 and 4, 9 s with 2 lanes and 4 and 4, 53 s
+with 4 events and 16 batches and 114 s with 8 and 8. With 2 lanes, 16 events and 16 batches it had
+not finished after 10 minutes, nor had the induction of the counts alone at the design's 16 events
+and 64 batches after 400 s. The tasks take the design's 16 events per lane queue and 4 batches, with
+the lite and with the survey build's lanes, within the time of ``make formal``. The cover task
 ``kg_dump_queue_reach`` shows that the harness's assumptions still let the second tagged event be
 taken after the first (``c_second_taken``) and let a batch drain while both batches are queued,
 every lane queue is full and both tagged events are held (``c_both_full``). Both are reached at step
@@ -1466,8 +1469,7 @@ The proof passes on the fixed manager. No simulation test reaches this race.
 
 These were not proved: the asynchronous FIFO at the front end's depth of 8 (4 in the proof),
 progress within a bound for the asynchronous FIFO and the dump queue, the dump queue's order at the
-release's queue sizes (16 events per lane queue and 64 batches, against 16 and 4 in lite and 4 and 4
-with the survey build's 6 lanes in the proofs), the synchronizer's search bound of the specification,
+release's queue sizes (16 events per lane queue and 64 batches, against 16 and 4 in the proofs), the synchronizer's search bound of the specification,
 and a bound in cycles on the code fetch's wait for a filling or normal request. The last rests on the
 load rules of the specification (at most 30 filling requests per load and 3 loads in a wait), which
 the pick proofs do not model, because they cut the request vectors free. The proved parts give the

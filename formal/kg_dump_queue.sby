@@ -18,7 +18,7 @@ reach: smtbmc yices
 
 [script]
 order: read_slang -G LANE_DEPTH=16 -G BATCH_DEPTH=4 -G CHECK_ORDER=1 kg_build_pkg.sv kg_pkg.sv kg_sync_fifo.sv kg_dump_queue.sv kg_dump_queue_formal.sv --top kg_dump_queue_formal
-order_survey: read_slang -G LANE_DEPTH=4 -G BATCH_DEPTH=4 -G CHECK_ORDER=1 kg_build_survey_pkg.sv kg_pkg.sv kg_sync_fifo.sv kg_dump_queue.sv kg_dump_queue_formal.sv --top kg_dump_queue_formal
+order_survey: read_slang -G LANE_DEPTH=16 -G BATCH_DEPTH=4 -G CHECK_ORDER=1 kg_build_survey_pkg.sv kg_pkg.sv kg_sync_fifo.sv kg_dump_queue.sv kg_dump_queue_formal.sv --top kg_dump_queue_formal
 reach: read_slang -G LANE_DEPTH=2 -G BATCH_DEPTH=2 -G CHECK_ORDER=1 -G CHECK_REACH=1 kg_build_pkg.sv kg_pkg.sv kg_sync_fifo.sv kg_dump_queue.sv kg_dump_queue_formal.sv --top kg_dump_queue_formal
 prep -top kg_dump_queue_formal
 
