@@ -937,8 +937,8 @@ secondary-code synchronizer, and the ownership of a snapshot bank from both of i
 is a harness in ``formal/`` that instantiates one block, drives its inputs freely within the
 assumptions listed below, and states each property as an immediate assertion. A ``.sby`` file beside
 it names the sources, the parameters and the engine, and each of its tasks is one proof. Most proofs
-run PDR in ABC, which finds its own inductive invariant. The job queue and dump queue proofs are
-k-inductions of depth 1 with Bitwuzla instead, because their harnesses state enough invariants that
+run PDR in ABC, which finds its own inductive invariant. The job queue and dump queue proofs, like
+the mutant proof described below, are k-inductions of depth 1 with Bitwuzla instead, because their harnesses state enough invariants that
 each step follows from the one before, and this reaches larger sizes than PDR did. Yosys reads
 the SystemVerilog through its slang front end, which takes immediate assertions but no implication
 or sequence, so the harness restates each property in that form. The same property is a concurrent
