@@ -1306,8 +1306,8 @@ replay of the trace had not finished after 5 minutes.
 The gap proofs turn the picks into cycles. They keep the refill stage's free flag real and cut only
 the request vectors, and they assume that the code store grants a held read request within K
 cycles, which its round robin over K clients guarantees (K = 7 in survey, 3 in lite). Under that
-assumption a pick comes within K cycles in every cycle in which a stream asks (``a_pick_gap``), and
-with K - 1 cycles the proof fails at step 10 (K = 7). One-off runs proved the same for every K from 1
+assumption no K cycles in a row pass without a pick while a stream asks (``a_pick_gap``), and with a
+bound of K - 1 cycles the proof fails at step 10 (K = 7). One-off runs proved the same for every K from 1
 to 7. A starved request is therefore picked within 24 K cycles at the small size, and each request
 ahead of a normal one in the wait of the specification's refill bound costs at most K cycles, as
 that bound counts them. In simulation ``a_pick_gap`` in ``kg_codegen_fetch_chk`` takes the longest
