@@ -1158,7 +1158,9 @@ same load, the dump queue's order proof 25 s here and 56 s in another run, the d
 asynchronous FIFO 43 to 99 s in earlier runs, and the wait proof of the channel manager 138 s in a
 run under heavier load. ``kg_dump_queue_order_survey`` had 4 events per lane queue in that run (19.7
 s), and its row comes from a later run of the dump queue's proofs alone, at 16 events, in which the
-lite order proof took 27.1 s. With it, ``make formal`` takes about 590 s of wall time at that load.
+lite order proof took 27.1 s. A last run of all 22 proofs with it, at the same load, passed in 491 s
+of wall time and 478 s of processor time (8.0 minutes), with 104.5 s for the flush proof and 147.0 s
+for ``kg_dump_queue_order_survey``.
 
 The channel manager's rows come from a run of ``formal/run.sh`` after the shared reacquisition window
 was added. With that change, the owner, wait and release proofs first failed at step 10. A channel
