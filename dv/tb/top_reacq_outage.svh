@@ -5,6 +5,9 @@ if (1) begin : top_reacq_outage
 
   localparam int CHANNELS = 3;
   localparam int LOCK_COUNT = 2;
+  // Start the restarted channels with the lock count of the loop's pull-in figures. With two, two good 1 ms dumps
+  // can declare lock while the FLL still settles from the handoff's Doppler error, and the 10 ms loop then loses it.
+  localparam int HANDOFF_LOCK_COUNT = 10;
   localparam int COARSE_BINS = 1;
   localparam int SNAPSHOTS = 1;
   // Hold the signals off for twelve 10 ms dumps, several more than the PLL and FLL detectors take to declare the
@@ -12,6 +15,8 @@ if (1) begin : top_reacq_outage
   localparam int OUTAGE_MS = 120;
   localparam int LOCK_MS = 200;
   localparam int RELOCK_MS = 300;
+  // Watch the relocked channels long enough for a loss to be declared on 10 ms dumps
+  localparam int HOLD_MS = (HANDOFF_LOCK_COUNT + 2) * 10;
   localparam real FINE_BIN_HZ = 62.5;
   localparam int STEPS_PER_MS = 10;
   localparam int SAMPLES_PER_MS = SAMPLE_RATE_HZ / 1000;
@@ -39,6 +44,8 @@ if (1) begin : top_reacq_outage
   bit start_checked[CHANNELS];
   bit relocked[CHANNELS];
   longint relock_sample[CHANNELS];
+  bit holding;
+  bit held[CHANNELS];
   longint outage_first;
   longint outage_end;
   bit signals_on = 1'b1;
@@ -107,6 +114,21 @@ if (1) begin : top_reacq_outage
     end
   endfunction
 
+  // Note any record of a relocked channel out of TRACK_LOCKED while the hold lasts
+  function automatic void watch_hold();
+    if (!holding) return;
+    foreach (env.track_entries[i]) begin
+      automatic track_record_t record = track_record_t'(env.track_entries[i].entry);
+      automatic int c = int'(record.channel);
+      if (c >= CHANNELS || record.flags[FLAG_DISCARDED] || int'(record.gen) != env.expected_gen[c]) continue;
+      if (held[c] && record.track_state != TRACK_LOCKED) begin
+        held[c] = 1'b0;
+        $display("[%0d] channel %0d left TRACK_LOCKED on the dump at sample %0d, state %0d", env.cycle, c,
+                 longint'({record.sample_hi, record.sample_lo}), record.track_state);
+      end
+    end
+  endfunction
+
   // Take every event in the window and follow each channel through loss, searches and restart
   task automatic take_events();
     logic [31:0] value;
@@ -160,6 +182,7 @@ if (1) begin : top_reacq_outage
                                     results_seen[event_seen.channel]));
           watch_losses();
           watch_relock();
+          watch_hold();
           env.drain(1'b0);
           released[event_seen.channel] = 1'b1;
           env.expected_gen[event_seen.channel] = event_seen.gen;
@@ -175,10 +198,12 @@ if (1) begin : top_reacq_outage
       env.samples(SAMPLES_PER_MS / STEPS_PER_MS);
       watch_losses();
       watch_relock();
+      watch_hold();
       take_events();
     end
     watch_losses();
     watch_relock();
+    watch_hold();
     env.drain(1'b0);
     foreach (satellites[c]) begin
       if (restarted[c] && !start_checked[c] && env.models[c].start_known) begin
@@ -231,7 +256,7 @@ if (1) begin : top_reacq_outage
     automatic int passes;
 
     restart_ms = int'(restart_bound() / SAMPLES_PER_MS) + 10;
-    env.setup("top_reacq_outage", 2_000_000 + longint'(LOCK_MS + OUTAGE_MS + restart_ms + RELOCK_MS) *
+    env.setup("top_reacq_outage", 2_000_000 + longint'(LOCK_MS + OUTAGE_MS + restart_ms + RELOCK_MS + HOLD_MS) *
               SAMPLES_PER_MS * CYCLES_PER_SAMPLE);
     foreach (satellites[c]) begin
       satellites[c] = env.add_satellite(45.0);
@@ -245,7 +270,7 @@ if (1) begin : top_reacq_outage
     env.apply_delay = int'(value[15:0]);
     env.setup_rings(4096);
     env.calibrate(0);
-    setup_handoff(1'b1, LOCK_COUNT);
+    setup_handoff(1'b1, HANDOFF_LOCK_COUNT);
 
     // Cover every window that can start before the return, with the loss in the outage
     retries = OUTAGE_MS * SAMPLES_PER_MS / (CAPTURE_PASSES * PASS_SAMPLES) + 2;
@@ -363,6 +388,16 @@ if (1) begin : top_reacq_outage
       env.check(relocked[c] && lock_samples <= longint'(RELOCK_MS) * SAMPLES_PER_MS, $sformatf(
                 "channel %0d locked %0d (TRACK_LOCKED with PLL lock) %.2f ms after its restart, bound %0d ms", c,
                 relocked[c], real'(lock_samples) / real'(SAMPLES_PER_MS), RELOCK_MS));
+    end
+
+    // Hold with the signals present, where no relocked channel may leave TRACK_LOCKED
+    foreach (held[c]) held[c] = restarted[c] && relocked[c];
+    holding = 1'b1;
+    for (int ms = 0; ms < HOLD_MS; ms++) run_ms();
+    holding = 1'b0;
+    foreach (satellites[c]) begin
+      if (!restarted[c] || !relocked[c]) continue;
+      env.check(held[c], $sformatf("channel %0d stayed in TRACK_LOCKED for %0d ms after the relocks", c, HOLD_MS));
     end
 
     // Every channel lost before a window and not yet restarted is searched on it
