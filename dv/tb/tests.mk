@@ -138,8 +138,6 @@ TESTS += top_reacq_outage
 top_reacq_outage_BENCH := top
 top_reacq_outage_SEEDS := amber
 top_reacq_outage_LONG := 1
-# In survey on the release design channel 0 loses lock twice more after its restart and relock, with the signals present
-top_reacq_outage_KNOWN := 1
 
 TESTS += top_mark_stamp
 top_mark_stamp_BENCH := top
