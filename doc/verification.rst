@@ -327,8 +327,11 @@ Tests
        ``ACQ_PASSES``) within a quarter chip of the generator. The Doppler must be within 62.5 Hz
        when the window starts at or after the return, and within the partial-window bound of the
        channel manager's specification (Accuracy of the start) when the window straddles it, with m
-       taken from the window's n0 and the return sample. Every restarted channel must then reach
-       ``TRACK_LOCKED`` with PLL lock within 300 ms of its restart. The last restart must come
+       taken from the window's n0 and the return sample. The restarted channels take
+       ``lock_count`` = 10 from ``HANDOFF_LOCK_CFG``, and each must reach ``TRACK_LOCKED`` with PLL
+       lock within 300 ms of its restart. After the last relock the signals stay on for 120 ms, the
+       twelve 10 ms dumps in which a loss would be declared, and no relocked channel may leave
+       ``TRACK_LOCKED`` or lose lock again. The last restart must come
        within the recovery bound of the channel manager's specification after the return, 180
        passes plus 10 us (22.5 ms) for k = 3, and no channel may be searched on more windows that
        start before the return than that section allows. Each retry must search a later window than
@@ -1592,7 +1595,8 @@ table says otherwise. The wall times were taken on the shared machine under load
        300 ms). With the 60 ms outage before, lite failed because its channel 0 lost lock 4 ms
        after the signals' return. On the release design lite passed again and survey failed,
        because a restarted channel lost lock after its relock (see "Long runs of the last
-       changes"), so the test is a known issue
+       changes"). The cause was the test's lock count for the restarted channels, given after the
+       loss-time table below
      - 17 min, 30 min
 
 With the check of each restart's start against the generator added, ``top_reacq`` passed in lite on
@@ -1624,6 +1628,60 @@ cover two cases that follow from this. A channel that loses lock after the retur
 detection delay to T, and an outage with R - E above 13 x 80 x N passes can release channels
 before the return. The test's bound on the last restart therefore holds only for channels that
 lost lock inside the outage, which the test checks.
+
+The survey failure of ``top_reacq_outage`` on the release design came from the test's lock count
+for the restarted channels, not from state that a channel kept from its previous generation. INIT
+rebuilds the loop row, and a run that printed every record of the three channels beside the
+generator's truth showed the new generations starting clean. A channel started by a handoff
+begins with the search's Doppler error, 1 to 28 Hz in that run. The FLL took it out with an
+overshoot, and the frequency integrator (the record's rate less the PLL's proportional term) was
+still 3 to 5 Hz off the generator 60 to 100 ms later, while the proportional term held the phase.
+With ``lock_count`` = 2 in ``HANDOFF_LOCK_CFG``, two good 1 ms detector dumps declared lock in that
+state. Survey channel 0 switched to 10 ms dumps with its integrator 4.4 Hz below the generator,
+its phase error grew from 0.02 to 0.14 cycle over the next four dumps, and its PLL and FLL lock
+flags were both clear on the fourth, which declared the loss 40 ms after the relock. The code
+error stayed at 0.08 chip and the C/N0 estimate at 39 to 41 dB-Hz throughout. Lite's channel 0
+relocked with its rate 4.5 Hz below the generator as well, but the test ended on that relock,
+because it was the last one, and the earlier survey pass ended on channel 0's relock for the same
+reason. The loop engine's lock rules allow this behavior, so the design was not changed. The test
+now starts the restarted channels with ``lock_count`` = 10, the setting of the loop's pull-in
+figures and of ``top_reacq``, and holds the relocked channels for 120 ms, so that a second loss
+fails the test whichever channel relocks last.
+
+The corrected test was run with ``make build/make/runs/top_reacq_outage.<build>.amber.poppy.result`` on
+the design RTL of this tree, which is that of commit f10fd2e, and ``top_reacq`` in survey beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 52 16
+
+   * - Test
+     - Build
+     - Result
+     - Wall, processor
+   * - ``top_reacq_outage``
+     - survey
+     - pass, 2,460 checks. The channels lost lock 24.1, 29.2 and 28.1 ms into the outage and were
+       restarted as in the failed run, the last 14.92 ms after the return against 22.51 ms.
+       Channel 0 locked again on the same dump as in that run, 89.1 ms after its restart, and held
+       its lock through the 120 ms hold. Channels 2 and 1 locked again 73.5 and 254.3 ms after
+       their restarts (bound 300 ms)
+     - 3,600 s, 2,731 s
+   * - ``top_reacq_outage``
+     - lite
+     - pass, 2,137 checks. The channels lost lock 29.0, 24.2 and 23.0 ms into the outage, were
+       restarted from the window with 13.07 ms of signal, the last 14.33 ms after the return, and
+       locked again 94.8, 100.7 and 39.1 ms after their restarts
+     - 1,541 s, 1,045 s
+   * - ``top_reacq``
+     - survey
+     - pass, 1,768 checks
+     - 1,529 s, 1,243 s
+
+Survey channel 1 pulls in slowly. In the traced run it was still in pull-in 150 ms after its
+restart, with a PLL phase error of 0.05 to 0.14 cycle and its rate 1 to 3 Hz from the generator on
+average, and in the corrected run it locked after 254 ms, which leaves 46 ms of the 300 ms bound.
+The cause of that slow pull-in was not found.
 
 The ``top_sustained`` runs of the table above were made under the simulator on ``amber`` with the
 load of "Sustained correlation", on commit 0e2e1a4, after the tracking ring's FIFO was made deep
@@ -1894,7 +1952,9 @@ between 12 and 25 on its eight cores.
        earlier survey run, which ended there. Channel 0, restarted 4.92 ms after the return from the
        window with 4.04 ms of signal and locked again 89.1 ms later, lost lock again about 40 ms
        after that relock with the signals present. Its reacquisition passed and restarted it, and it
-       lost lock once more about 120 ms after that restart. The test is registered as a known issue
+       lost lock once more about 120 ms after that restart. The cause was the test's lock count for
+       the restarted channels, given in "Results" after the loss-time table with the runs of the
+       corrected test
      - 1,569 s, 1,567 s
    * - ``top_sync_retry``
      - lite

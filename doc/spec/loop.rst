@@ -578,6 +578,17 @@ simulators). The two channels of ``top_lock``, whose phases are random,
 reached ``TRACK_LOCKED`` 44 to 104 ms after their start (both builds, team
 simulator).
 
+A channel started by a handoff begins with the search's Doppler error, which
+can reach a fine bin (62.5 Hz), and the FLL takes it out with the overshoot of
+a second-order loop. The frequency integrator can then stay 3 to 5 Hz off for
+about 100 ms while the PLL's proportional term holds the phase, and the FLL
+detector's 14 Hz at 1 ms does not see it. With a small ``lock_count`` two good
+1 ms dumps can declare lock in that state, and the 10 ms loop, whose FLL
+detector allows 1.4 Hz, loses the channel again a few dumps later. Set
+``lock_count`` to 10 in ``HANDOFF_LOCK_CFG``. A detector then needs ten bad 10
+ms dumps to clear, and in ``top_reacq_outage`` a channel that locked in that
+state kept its lock.
+
 A locked channel whose PLL lock alone drops keeps tracking, so a carrier
 transient (such as the one after the switch to 10 ms) is reported in the
 flags without ending the track, as long as the frequency is held.
