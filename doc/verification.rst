@@ -1678,6 +1678,11 @@ the design RTL of this tree, which is that of commit f10fd2e, and ``top_reacq`` 
      - pass, 1,768 checks
      - 1,529 s, 1,243 s
 
+As a control, the corrected test was run once in lite with ``lock_count`` = 2 for the restarted
+channels and the 120 ms hold kept, from an uncommitted copy in another build folder. It failed as
+expected. Channels 0 and 1 relocked on the same dumps as in the lite runs above and lost lock
+again 40.0 and 30.0 ms later with the signals present, and the run was stopped there.
+
 Survey channel 1 pulls in slowly. In the traced run it was still in pull-in 150 ms after its
 restart, with a PLL phase error of 0.05 to 0.14 cycle and its rate 1 to 3 Hz from the generator on
 average, and in the corrected run it locked after 254 ms, which leaves 46 ms of the 300 ms bound.
