@@ -1680,8 +1680,9 @@ the design RTL of this tree, which is that of commit f10fd2e, and ``top_reacq`` 
 
 As a control, the corrected test was run once in lite with ``lock_count`` = 2 for the restarted
 channels and the 120 ms hold kept, from an uncommitted copy in another build folder. It failed as
-expected. Channels 0 and 1 relocked on the same dumps as in the lite runs above and lost lock
-again 40.0 and 30.0 ms later with the signals present, and the run was stopped there.
+expected. Channels 0 and 1 relocked 84.8 and 90.7 ms after their restarts, as in the earlier lite
+pass on the release design, and lost lock again 40.0 and 30.0 ms later with the signals present.
+The run was stopped there.
 
 Survey channel 1 pulls in slowly. In the traced run it was still in pull-in 150 ms after its
 restart, with a PLL phase error of 0.05 to 0.14 cycle and its rate 1 to 3 Hz from the generator on
