@@ -59,7 +59,7 @@ cannot run. Every output goes to ``build/pnr``.
    flow runs in ``build/pnr/flow`` and its log is ``build/pnr/flow.log``.
 #. The layout checks of ``pnr/check.py`` on the flow's reports.
 #. The equivalence proof of the routed netlist (``6_final.v``) against the RTL, in
-   ``build/pnr/eqcheck``, with its log in ``build/pnr/eqcheck.log``.
+   ``build/pnr/equivalence``, with its log in ``build/pnr/equivalence.log``.
 #. A gate-level run of ``top_smoke`` on the synthesized netlist, started from unknown values, with
    the output checker ``rtl/chk/kg_top_outputs_chk.sv`` bound to the top.
 
@@ -200,6 +200,13 @@ Results
 ``final-rtl`` (commit d31505d) with the proof's hints of commits 4ea6d51 and 9182f5e, on a machine
 shared with other jobs. It started from an empty build folder, took 47.1 minutes and passed
 every step: synthesis, the layout, the layout checks, all eleven proof jobs and the gate-level run.
+A second call, on commit 326103e, has the same design RTL. In it the proof's folder and log are
+named after the step (``equivalence``), and the proof script prints a failed job's verdict lines.
+It also started from an empty build folder on the shared machine, took about 48 minutes and passed
+every step with the same figures for synthesis slack, setup and hold slack, routing and port delays.
+Its layout took 1,202 s, its eleven proof jobs were all equivalent in 1,403 s (the slowest were
+``kg_chan_mgr`` at 1,210 s and ``kg_acq_engine`` at 771 s), and the gate-level run passed. The
+tables below give the first call.
 
 An earlier call on d31505d wrote the same synthesized and routed netlists byte for byte, and
 passed every step but the proof, which refused to start because the proof script was changed

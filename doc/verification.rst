@@ -327,8 +327,11 @@ Tests
        ``ACQ_PASSES``) within a quarter chip of the generator. The Doppler must be within 62.5 Hz
        when the window starts at or after the return, and within the partial-window bound of the
        channel manager's specification (Accuracy of the start) when the window straddles it, with m
-       taken from the window's n0 and the return sample. Every restarted channel must then reach
-       ``TRACK_LOCKED`` with PLL lock within 300 ms of its restart. The last restart must come
+       taken from the window's n0 and the return sample. The restarted channels take
+       ``lock_count`` = 10 from ``HANDOFF_LOCK_CFG``, and each must reach ``TRACK_LOCKED`` with PLL
+       lock within 300 ms of its restart. After the last relock the signals stay on for 120 ms, the
+       twelve 10 ms dumps in which a loss would be declared, and no relocked channel may leave
+       ``TRACK_LOCKED`` or lose lock again. The last restart must come
        within the recovery bound of the channel manager's specification after the return, 180
        passes plus 10 us (22.5 ms) for k = 3, and no channel may be searched on more windows that
        start before the return than that section allows. Each retry must search a later window than
@@ -937,8 +940,8 @@ secondary-code synchronizer, and the ownership of a snapshot bank from both of i
 is a harness in ``formal/`` that instantiates one block, drives its inputs freely within the
 assumptions listed below, and states each property as an immediate assertion. A ``.sby`` file beside
 it names the sources, the parameters and the engine, and each of its tasks is one proof. Most proofs
-run PDR in ABC, which finds its own inductive invariant. The job queue and dump queue proofs are
-k-inductions of depth 1 with Bitwuzla instead, because their harnesses state enough invariants that
+run PDR in ABC, which finds its own inductive invariant. The job queue and dump queue proofs, like
+the mutant proof described below, are k-inductions of depth 1 with Bitwuzla instead, because their harnesses state enough invariants that
 each step follows from the one before, and this reaches larger sizes than PDR did. Yosys reads
 the SystemVerilog through its slang front end, which takes immediate assertions but no implication
 or sequence, so the harness restates each property in that form. The same property is a concurrent
@@ -1064,10 +1067,10 @@ proof, so the induction proves them together with ``a_dump_order``.
      - unbounded (k-induction)
      - pass, 25.0 s
    * - ``kg_dump_queue_order_survey``
-     - ``kg_dump_queue``, survey lanes (6), 4 events per lane queue, 4 batches
+     - ``kg_dump_queue``, survey lanes (6), 16 events per lane queue, 4 batches
      - as above
      - unbounded (k-induction)
-     - pass, 19.7 s
+     - pass, 174 s
    * - ``kg_dump_queue_reach``
      - ``kg_dump_queue``, lite lanes, 2 events per lane queue, 2 batches
      - The second tagged event is taken after the first (``c_second_taken``), and a batch drains
@@ -1156,7 +1159,11 @@ and for PDR on the order in which it happens to find its clauses. The asynchrono
 took 118 s here and 362 s of wall time (132 s of processor time) in a run of that proof alone at the
 same load, the dump queue's order proof 25 s here and 56 s in another run, the depth-4 proof of the
 asynchronous FIFO 43 to 99 s in earlier runs, and the wait proof of the channel manager 138 s in a
-run under heavier load.
+run under heavier load. ``kg_dump_queue_order_survey`` had 4 events per lane queue in that run (19.7
+s), and its row comes from a later run of the dump queue's proofs alone, at 16 events, in which the
+lite order proof took 27.1 s. A last run of all 22 proofs with it, at the same load, passed in 491 s
+of wall time and 478 s of processor time (8.0 minutes), with 104.5 s for the flush proof and 147.0 s
+for ``kg_dump_queue_order_survey``.
 
 The channel manager's rows come from a run of ``formal/run.sh`` after the shared reacquisition window
 was added. With that change, the owner, wait and release proofs first failed at step 10. A channel
@@ -1173,10 +1180,11 @@ finished after 15 minutes with 6 lanes or with 3 events and 3 batches. With the 
 invariants added, every assertion of the harness follows from itself one step earlier, so a
 k-induction of depth 1 proves the order, and every reachable state of the proved sizes is covered,
 the full ones included. In one-off runs on the loaded machine the induction took 5 s with 6 lanes and
-2 events and 2 batches, 9 s with 2 lanes and 4 and 4, 53 s with 4 events and 16 batches and 114 s
-with 8 and 8. The induction of the counts alone at the design's 16 events and 64 batches had not
-finished after 400 s. The tasks are the lite lanes with the design's 16 events per lane queue and 4
-batches, and the survey build's 6 lanes with 4 and 4, within the time of ``make formal``. The cover task
+2 events and 2 batches, 20 to 28 s with 6 lanes and 4 and 4, 9 s with 2 lanes and 4 and 4, 53 s
+with 4 events and 16 batches and 114 s with 8 and 8. With 2 lanes, 16 events and 16 batches it had
+not finished after 10 minutes, nor had the induction of the counts alone at the design's 16 events
+and 64 batches after 400 s. The tasks take the design's 16 events per lane queue and 4 batches, with
+the lite and with the survey build's lanes, within the time of ``make formal``. The cover task
 ``kg_dump_queue_reach`` shows that the harness's assumptions still let the second tagged event be
 taken after the first (``c_second_taken``) and let a batch drain while both batches are queued,
 every lane queue is full and both tagged events are held (``c_both_full``). Both are reached at step
@@ -1303,8 +1311,8 @@ replay of the trace had not finished after 5 minutes.
 The gap proofs turn the picks into cycles. They keep the refill stage's free flag real and cut only
 the request vectors, and they assume that the code store grants a held read request within K
 cycles, which its round robin over K clients guarantees (K = 7 in survey, 3 in lite). Under that
-assumption a pick comes within K cycles in every cycle in which a stream asks (``a_pick_gap``), and
-with K - 1 cycles the proof fails at step 10 (K = 7). One-off runs proved the same for every K from 1
+assumption no K cycles in a row pass without a pick while a stream asks (``a_pick_gap``), and with a
+bound of K - 1 cycles the proof fails at step 10 (K = 7). One-off runs proved the same for every K from 1
 to 7. A starved request is therefore picked within 24 K cycles at the small size, and each request
 ahead of a normal one in the wait of the specification's refill bound costs at most K cycles, as
 that bound counts them. In simulation ``a_pick_gap`` in ``kg_codegen_fetch_chk`` takes the longest
@@ -1466,8 +1474,7 @@ The proof passes on the fixed manager. No simulation test reaches this race.
 
 These were not proved: the asynchronous FIFO at the front end's depth of 8 (4 in the proof),
 progress within a bound for the asynchronous FIFO and the dump queue, the dump queue's order at the
-release's queue sizes (16 events per lane queue and 64 batches, against 16 and 4 in lite and 4 and 4
-with the survey build's 6 lanes in the proofs), the synchronizer's search bound of the specification,
+release's queue sizes (16 events per lane queue and 64 batches, against 16 and 4 in the proofs), the synchronizer's search bound of the specification,
 and a bound in cycles on the code fetch's wait for a filling or normal request. The last rests on the
 load rules of the specification (at most 30 filling requests per load and 3 loads in a wait), which
 the pick proofs do not model, because they cut the request vectors free. The proved parts give the
@@ -1637,7 +1644,8 @@ table says otherwise. The wall times were taken on the shared machine under load
        300 ms). With the 60 ms outage before, lite failed because its channel 0 lost lock 4 ms
        after the signals' return. On the release design lite passed again and survey failed,
        because a restarted channel lost lock after its relock (see "Long runs of the last
-       changes"), so the test is a known issue
+       changes"). The cause was the test's lock count for the restarted channels, given after the
+       loss-time table below
      - 17 min, 30 min
 
 With the check of each restart's start against the generator added, ``top_reacq`` passed in lite on
@@ -1669,6 +1677,66 @@ cover two cases that follow from this. A channel that loses lock after the retur
 detection delay to T, and an outage with R - E above 13 x 80 x N passes can release channels
 before the return. The test's bound on the last restart therefore holds only for channels that
 lost lock inside the outage, which the test checks.
+
+The survey failure of ``top_reacq_outage`` on the release design came from the test's lock count
+for the restarted channels, not from state that a channel kept from its previous generation. INIT
+rebuilds the loop row, and a run that printed every record of the three channels beside the
+generator's truth showed the new generations starting clean. A channel started by a handoff
+begins with the search's Doppler error, 1 to 28 Hz in that run. The FLL took it out with an
+overshoot, and the frequency integrator (the record's rate less the PLL's proportional term) was
+still 3 to 5 Hz off the generator 60 to 100 ms later, while the proportional term held the phase.
+With ``lock_count`` = 2 in ``HANDOFF_LOCK_CFG``, two good 1 ms detector dumps declared lock in that
+state. Survey channel 0 switched to 10 ms dumps with its integrator 4.4 Hz below the generator,
+its phase error grew from 0.02 to 0.14 cycle over the next four dumps, and its PLL and FLL lock
+flags were both clear on the fourth, which declared the loss 40 ms after the relock. The code
+error stayed at 0.08 chip and the C/N0 estimate at 39 to 41 dB-Hz throughout. Lite's channel 0
+relocked with its rate 4.5 Hz below the generator as well, but the test ended on that relock,
+because it was the last one, and the earlier survey pass ended on channel 0's relock for the same
+reason. The loop engine's lock rules allow this behavior, so the design was not changed. The test
+now starts the restarted channels with ``lock_count`` = 10, the setting of the loop's pull-in
+figures and of ``top_reacq``, and holds the relocked channels for 120 ms, so that a second loss
+fails the test whichever channel relocks last.
+
+The corrected test was run with ``make build/make/runs/top_reacq_outage.<build>.amber.poppy.result`` on
+the design RTL of this tree, which is that of commit f10fd2e, and ``top_reacq`` in survey beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 52 16
+
+   * - Test
+     - Build
+     - Result
+     - Wall, processor
+   * - ``top_reacq_outage``
+     - survey
+     - pass, 2,460 checks. The channels lost lock 24.1, 29.2 and 28.1 ms into the outage and were
+       restarted as in the failed run, the last 14.92 ms after the return against 22.51 ms.
+       Channel 0 locked again on the same dump as in that run, 89.1 ms after its restart, and held
+       its lock through the 120 ms hold. Channels 2 and 1 locked again 73.5 and 254.3 ms after
+       their restarts (bound 300 ms)
+     - 3,600 s, 2,731 s
+   * - ``top_reacq_outage``
+     - lite
+     - pass, 2,137 checks. The channels lost lock 29.0, 24.2 and 23.0 ms into the outage, were
+       restarted from the window with 13.07 ms of signal, the last 14.33 ms after the return, and
+       locked again 94.8, 100.7 and 39.1 ms after their restarts
+     - 1,541 s, 1,045 s
+   * - ``top_reacq``
+     - survey
+     - pass, 1,768 checks
+     - 1,529 s, 1,243 s
+
+As a control, the corrected test was run once in lite with ``lock_count`` = 2 for the restarted
+channels and the 120 ms hold kept, from an uncommitted copy in another build folder. It failed as
+expected. Channels 0 and 1 relocked 84.8 and 90.7 ms after their restarts, as in the earlier lite
+pass on the release design, and lost lock again 40.0 and 30.0 ms later with the signals present.
+The run was stopped there.
+
+Survey channel 1 pulls in slowly. In the traced run it was still in pull-in 150 ms after its
+restart, with a PLL phase error of 0.05 to 0.14 cycle and its rate 1 to 3 Hz from the generator on
+average, and in the corrected run it locked after 254 ms, which leaves 46 ms of the 300 ms bound.
+The cause of that slow pull-in was not found.
 
 The ``top_sustained`` runs of the table above were made under the simulator on ``amber`` with the
 load of "Sustained correlation", on commit 0e2e1a4, after the tracking ring's FIFO was made deep
@@ -1939,7 +2007,9 @@ between 12 and 25 on its eight cores.
        earlier survey run, which ended there. Channel 0, restarted 4.92 ms after the return from the
        window with 4.04 ms of signal and locked again 89.1 ms later, lost lock again about 40 ms
        after that relock with the signals present. Its reacquisition passed and restarted it, and it
-       lost lock once more about 120 ms after that restart. The test is registered as a known issue
+       lost lock once more about 120 ms after that restart. The cause was the test's lock count for
+       the restarted channels, given in "Results" after the loss-time table with the runs of the
+       corrected test
      - 1,569 s, 1,567 s
    * - ``top_sync_retry``
      - lite
