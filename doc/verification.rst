@@ -2311,7 +2311,7 @@ top-level tests against the real engine and the signal generator.
      - ``top_reacq_outage``
      - 120 ms outage, every channel restarted, each start within a quarter chip and one or two fine
        bins (see below), and the last restart within T. Only 3 channels of the build track, so the
-       bound is measured for k = 3 and not for a full load. The test is a known issue in survey
+       bound is measured for k = 3 and not for a full load
    * - ``top_reacq`` checks its restarted channels' starts against the generator
      - ``top_reacq``
      - Each restart within a quarter chip and 62.5 Hz at its start sample. A run in which every
