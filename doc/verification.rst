@@ -339,6 +339,13 @@ Tests
        not restarted from an earlier one must be searched on it as well. To shorten the pull-in, the
        generator turns each satellite's carrier onto its channel's replica after the channel's second
        dump
+   * - ``top_reacq_retries`` (long)
+     - Three locked channels with reacquisition set and ``REACQ_SEARCH.RETRIES`` = 2 lose lock in an
+       outage that lasts to the end. Channel 0 fails exactly three narrow searches, each on a window
+       at least one capture after the last, and then gets one ``RELEASED`` event. A STOP on channel 1
+       and a RELEASE on channel 2, each after its first failed search, end their retries, and neither
+       is searched again in the next 50 ms. Every channel lost before a searched window is searched
+       on it, with 3 passes per search in ``ACQ_PASSES``
    * - ``top_sec_sync`` (long)
      - A channel started on a wrong secondary index with its carrier half a cycle off synchronizes on
        16 signs (``LOOP_SYNC_CTRL`` with N, threshold 16 and margin 1). The result's offset and
@@ -422,6 +429,9 @@ Invariants and corner cases
      - ``top_reacq_outage``
    * - A stop or release while a reacquisition waits or its search runs
      - ``mgr_reacq_stop``, ``top_reacq_stop``
+   * - A stop or release between the failed searches of a channel with retries left, and the last
+       retry's failure
+     - ``mgr_reacq_retry``, ``top_reacq_retries``
    * - A sync result for a channel restarted while its request is out
      - ``loop_sync_gen``, ``top_sync_gen``
    * - A 1PPS steer write in the cycle of a pulse end
