@@ -2031,169 +2031,282 @@ above.
 Long runs on the last RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The long tests of the plan were run again under the simulator on ``amber`` on commit aa13537, and
-this table replaces the rows above for this tree. The design RTL of this tree differs from aa13537
-in the channel manager's prediction shift, now subtracted in two halves, and in the code fetch's
-restart check, which now takes its flags as arguments. Each changed module was proved equal to its
-form in aa13537 by a sequential equivalence check with Yosys at the small build size of the proofs
-(a one-off check, not kept in ``formal/``), and the manager's and code generator's unit tests
-passed on the change under the simulator. Each run is ``make build/make/runs/<test>.<build>.amber.poppy.result``. The runs were started at most
-four at a time, in this order: ``top_coherent`` in survey, ``top_sync_retry`` in both builds, the
-survey runs not yet made on the last changes, then the lite runs and the rest. They took 96 minutes
-of wall time in all. The machine was shared with synthesis, layout, proofs and other simulations, at
-a load of 4 to 30 on its eight cores, so the wall times are not a measure of the simulator's speed.
-The wall and processor seconds are the simulator's own, from the run's ``time.txt``. The length is
-the sample time on the test's closing line, or the cycles of a unit test. The runs of
-``top_reacq``, ``top_reacq_stop`` and ``top_reacq_outage`` were made apart from these and are not in
-this table.
+Every simulator run of ``make test-long`` but those of ``top_reacq``, ``top_reacq_stop`` and
+``top_reacq_outage`` was made again on commit d31505d, whose RTL the ``final-rtl`` tag names, 38
+runs in all, and every one passed. The runs are on ``amber``, except the long runs of five short
+top-level tests, which use ``cedar``. Each run is
+``make build/make/runs/<test>.<build>.<seed>.poppy.result``, started from a build folder with no
+earlier run. The runs were made two at a time, longest first: the five long survey runs, the lite
+runs of the same tests, then the rest. They took 132 minutes of wall time in all, on a machine
+shared with other simulations, synthesis and proofs at a load of 10 to 26 on its eight cores, so the
+wall times are not a measure of the simulator's speed. The wall and processor seconds come from the
+run's ``time.txt``. The simulator ran at 110 to 140 % of a core although it is asked for one thread,
+so the processor time of a short run can exceed its wall time. The length is the sample time or the
+cycles that the log's closing lines give, otherwise the cycle of the last line of the log that
+carries one. Sample times follow from the sample counts in the log at 40.92 MHz in survey and
+16.368 MHz in lite. The reacquisition tests have a section of their own below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 40 12 16
+   :widths: 20 10 12 34 10 14
 
    * - Test
      - Build
+     - Commit, seed
      - Result
      - Length
      - Wall, processor
    * - ``top_coherent``
      - survey
+     - d31505d, ``amber``
      - pass, 319 checks. Both channels locked at 30 ms and synchronized at 200 ms, 21 code periods
        before the wrap at 400 ms. The 20 ms sum of channel 3 closed at secondary chip 0 and the
        100 ms sum of channel 7 at chip 4, each with the angle of the model (785 and 38)
      - 450 ms
-     - 3,208 s, 1,591 s
-   * - ``top_sync_retry``
-     - lite
-     - pass, 184 checks. The channel locked at 94 ms, its three failed results came 40 ms apart, none
-       followed the STOP, the restarted channel locked at 334 ms and failed twice more, lock was lost
-       at 424 ms, and the five failed results matched the five requests of the sign rules
-     - 490 ms
-     - 1,973 s, 1,006 s
+     - 2,365 s, 1,700 s
    * - ``top_sync_retry``
      - survey
-     - pass, 124 checks. The channel locked at 34 ms, its three failed results came 40 ms apart, the
-       restarted channel locked at 274 ms and failed twice more, lock was lost at 364 ms, and the
-       five failed results matched the five requests
+     - d31505d, ``amber``
+     - pass, 124 checks. The channel locked at 34 ms and its three failed results came 40 ms apart
+       (75 to 155 ms). None came in the 60 ms after the STOP. The restarted channel locked at 274
+       ms and failed twice more (315 and 355 ms), lock was lost at 364 ms, and the five failed
+       results matched the five requests from the records
      - 430 ms
-     - 3,132 s, 1,549 s
+     - 2,196 s, 1,628 s
    * - ``top_sec_sync``
      - survey
+     - d31505d, ``amber``
      - pass, 184 checks. The channel locked at 94 ms and the sync was applied by the dump at 264 ms
      - 315 ms
-     - 2,163 s, 1,177 s
-   * - ``top_sec_sync``
-     - lite
-     - pass, 118 checks. The channel locked at 34 ms and the sync was applied by the dump at 204 ms
-     - 255 ms
-     - 855 s, 400 s
+     - 1,717 s, 1,145 s
+   * - ``top_sync_gen``
+     - survey
+     - d31505d, ``amber``
+     - pass, 535 checks. The four results came 1,826, 1,840 and 1,824 cycles apart, and the STOPs
+       of channels 3 and 7 were taken 63 and 126 cycles after the first result
+     - 240 ms
+     - 1,481 s, 1,050 s
    * - ``top_side_peak``
      - survey
+     - d31505d, ``amber``
      - pass, 879 checks. Channels 3 and 6 stepped once, 154 and 159 ms after their start, and their
-       worst code errors after settling were 0.133 and 0.143 chip
+       worst code errors after settling were 0.1325 and 0.1431 chip
      - 270 ms
-     - 2,030 s, 1,029 s
+     - 1,294 s, 977 s
+   * - ``top_sync_retry``
+     - lite
+     - d31505d, ``amber``
+     - pass, 184 checks. The channel locked at 94 ms and its three failed results came 40 ms apart
+       (135 to 215 ms). None came in the 60 ms after the STOP. The restarted channel locked at 334
+       ms and failed twice more (375 and 415 ms), lock was lost at 424 ms, and the five failed
+       results matched the five requests
+     - 490 ms
+     - 1,154 s, 876 s
    * - ``top_coherent``
      - lite
+     - d31505d, ``amber``
      - pass, 271 checks. Both channels locked at 30 ms and synchronized at 200 ms, 13 code periods
-       before the wrap at 320 ms. The 20 ms sum closed at secondary chip 0 and the 100 ms sum at chip
-       4, each with the angle of the model
+       before the wrap at 320 ms. The 20 ms sum closed at secondary chip 0 and the 100 ms sum at
+       chip 4, each with the angle of the model (64783 and 64842)
      - 370 ms
-     - 1,174 s, 565 s
-   * - ``top_sync_gen``
-     - survey
-     - pass, 535 checks. The four results came 1,824 to 1,840 cycles apart, and both STOPs were taken
-       within 126 cycles of the first result
-     - 240 ms
-     - 2,213 s, 1,020 s
+     - 735 s, 729 s
    * - ``top_side_peak``
      - lite
+     - d31505d, ``amber``
      - pass, 878 checks. Channels 3 and 6 stepped once, 154 and 159 ms after their start, and their
-       worst code errors after settling were 0.147 and 0.131 chip
+       worst code errors after settling were 0.1469 and 0.1306 chip
      - 270 ms
-     - 871 s, 426 s
+     - 588 s, 531 s
+   * - ``top_sec_sync``
+     - lite
+     - d31505d, ``amber``
+     - pass, 118 checks. The channel locked at 34 ms and the sync was applied by the dump at 204 ms
+     - 255 ms
+     - 508 s, 445 s
    * - ``top_sync_gen``
      - lite
-     - pass, 526 checks. The four results came 1,824 to 1,840 cycles apart, and both STOPs were taken
-       within 126 cycles of the first result
+     - d31505d, ``amber``
+     - pass, 526 checks. The four results came 1,826, 1,840 and 1,824 cycles apart, and the STOPs
+       of channels 5 and 7 were taken 63 and 126 cycles after the first result
      - 240 ms
-     - 954 s, 496 s
+     - 656 s, 562 s
+   * - ``top_lock``
+     - survey
+     - d31505d, ``amber``
+     - pass, 455 checks. Channels 0 and 9 locked 44 and 79 ms after their start, at 43.9 and 43.0
+       dB-Hz
+     - 130 ms
+     - 651 s, 523 s
    * - ``top_sustained``
      - survey
-     - pass, 17,436 checks. Every one of 1,404 dumps updated, 404 cycles after the dump on average and
-       740 at worst, with the search array 97.5 % busy
+     - d31505d, ``amber``
+     - pass, 17,436 checks. Every one of 1,404 dumps updated, 404 cycles after the dump on average
+       and 740 at worst, with the search array 97.5 % busy
      - 9.82 M cycles
-     - 511 s, 329 s
-   * - ``top_sustained``
-     - lite
-     - pass, 5,855 checks. Every one of 480 dumps updated, 188 cycles after the dump on average and 288
-       at worst, with the search array 97.5 % busy
-     - 9.82 M cycles
-     - 267 s, 160 s
-   * - ``top_search_lock``
-     - lite
-     - pass, 169 checks. The handed-off channel locked 73 ms after its start, at 42.1 dB-Hz
-     -
-     - 343 s, 217 s
+     - 473 s, 407 s
    * - ``top_search_lock``
      - survey
+     - d31505d, ``amber``
      - pass, 153 checks. The handed-off channel locked 63 ms after its start, at 41.4 dB-Hz
-     -
-     - 438 s, 295 s
+     - 24.5 M cycles
+     - 325 s, 286 s
+   * - ``top_lock``
+     - lite
+     - d31505d, ``amber``
+     - pass, 531 checks. Channels 9 and 0 locked 49 and 104 ms after their start, at 44.3 and 39.4
+       dB-Hz
+     - 155 ms
+     - 324 s, 290 s
+   * - ``top_sustained``
+     - lite
+     - d31505d, ``amber``
+     - pass, 5,855 checks. Every one of 480 dumps updated, 188 cycles after the dump on average and
+       288 at worst, with the search array 97.5 % busy
+     - 9.82 M cycles
+     - 194 s, 175 s
+   * - ``top_search_lock``
+     - lite
+     - d31505d, ``amber``
+     - pass, 169 checks. The handed-off channel locked 73 ms after its start, at 42.1 dB-Hz
+     - 27.7 M cycles
+     - 159 s, 159 s
    * - ``top_stream_rates``
      - survey, lite
+     - d31505d, ``amber``
      - pass, 91 and 92 checks
-     -
-     - 100 s, 89 s and 56 s, 50 s
-   * - ``top_lock``
-     - survey
-     - pass, 455 checks. The channels locked 44 and 79 ms after their start
-     -
-     - 582 s, 483 s
-   * - ``top_lock``
-     - lite
-     - pass, 531 checks. The channels locked 49 and 104 ms after their start
-     -
-     - 447 s, 278 s
+     - 14 ms
+     - 80 s, 88 s and 39 s, 41 s
    * - ``acq_busy_target``
      - survey, lite
+     - d31505d, ``amber``
      - pass, 36 checks each. Array busy 96.64 % over 88 passes, both jobs found at the model's peak
-     - 7.0 M cycles
-     - 55 s, 40 s and 69 s, 52 s
+     - 7.02 M cycles
+     - 26 s, 32 s and 28 s, 33 s
    * - ``acq_busy_target``
      - reduced
-     - pass, 36 checks. Array busy 99.53 % over 88 passes
-     - 6.9 M cycles
-     - 14 s, 9 s
+     - d31505d, ``amber``
+     - pass, 36 checks. Array busy 99.53 % over 88 passes, both jobs found at the model's peak
+     - 6.91 M cycles
+     - 6 s, 7 s
    * - ``loop_jitter_coherent``
      - survey, lite
-     - pass. PLL jitter 1.18 and 1.23 times theory at 20 ms, 1.19 and 1.19 times at 100 ms (limit
-       1.3)
-     - 4.4 M and 7.4 M cycles
-     - 28 s, 11 s and 32 s, 13 s
-   * - ``lane_full_scale``, ``acq_four_after_long``, and ``top_smoke``, ``top_track``, ``top_raw``,
-       ``top_reset`` and ``top_random_init`` on ``cedar``
-     - survey, lite (and reduced for ``acq_four_after_long``)
-     - pass, every one of the 15 runs
-     -
-     - 6 to 37 s each
+     - d31505d, ``amber``
+     - pass, 360,861 and 355,398 checks. PLL jitter 1.182 and 1.229 times theory at 20 ms, 1.185
+       and 1.193 times at 100 ms (limit 1.3)
+     - 4.44 M and 7.38 M cycles
+     - 8 s, 9 s and 15 s, 16 s
+   * - ``top_track``
+     - survey, lite
+     - d31505d, ``cedar``
+     - pass, 204 and 105 checks
+     - 0.83 M and 0.84 M cycles
+     - 33 s, 40 s and 18 s, 23 s
+   * - ``top_raw``
+     - survey, lite
+     - d31505d, ``cedar``
+     - pass, 49 and 30 checks
+     - 0.73 M and 0.74 M cycles
+     - 18 s, 25 s and 11 s, 16 s
+   * - ``top_smoke``
+     - survey, lite
+     - d31505d, ``cedar``
+     - pass, 12 and 24 checks
+     - 14,700 and 48,803 cycles
+     - 5 s, 9 s and 4 s, 7 s
+   * - ``top_reset``
+     - survey, lite
+     - d31505d, ``cedar``
+     - pass, 1,302 and 427 checks
+     - 1.04 M and 0.89 M cycles
+     - 31 s, 45 s and 18 s, 28 s
+   * - ``top_random_init``
+     - survey, lite
+     - d31505d, ``cedar``
+     - pass, 77 and 41 checks
+     - 0.50 M and 0.51 M cycles
+     - 23 s, 39 s and 12 s, 21 s
+   * - ``lane_full_scale``
+     - survey, lite
+     - d31505d, ``amber``
+     - pass, 37 and 27 checks
+     - not printed
+     - 32 s, 38 s and 12 s, 14 s
+   * - ``acq_four_after_long``
+     - survey, lite, reduced
+     - d31505d, ``amber``
+     - pass, 21 checks each
+     - 14.92 M, 14.92 M and 14.88 M cycles
+     - 12 s, 17 s, 12 s, 18 s and 5 s, 6 s
 
-Before the tag, three survey runs and one lite run reached their ends on earlier trees. On commit
-9b65d54, before the RAM wrappers' shared flop array, the FIFO handshake's reset and the timing
-changes to the loop filter, the DMA, the peak tracker and the channel manager, ``top_sync_retry``
-passed in lite (520 ms of sample time, 115 checks, 2,528 s wall and 1,195 s processor time) and in
-survey (430 ms, 124 checks, 3,058 s and 2,275 s). On a tree that differed from the release RTL only
-in the loop filter's aiding rate register and the channel manager's registered window span,
-``top_coherent`` passed in survey across the wrap (450 ms, 319 checks, 2,237 s and 2,711 s) and
-``top_sec_sync`` in survey (315 ms, 184 checks, 1,123 s and 1,263 s), with the same lock, sync and
-coherent sums as their runs on the release RTL. These runs are not runs of the release RTL.
+After these runs the tree moved on to commit a944a40. Its design RTL is that of d31505d, but its
+bound checkers also check the FIFO pointers, the dump queue's counts and the job queue's output
+register, and its testbench adds ``top_reacq_retries``. The 31 runs below were repeated on a944a40
+in the same way, two at a time at a load of 7 to 20, beginning with ``top_sync_gen`` in survey and
+the shorter runs, so that as many runs as possible would meet the new checkers, and then the lite
+runs of ``top_coherent`` and ``top_sync_gen``. Every one passed with the same number of checks as on
+d31505d, and its log matched the log of d31505d line for line, apart from the line numbers in two
+warnings about the testbench's source.
 
-Every simulator run of ``make test-long`` but those of ``top_reacq``, ``top_reacq_stop`` and
-``top_reacq_outage`` was made on the release RTL, 38 runs in all, and every one passed. The lite run
-of ``top_sync_retry`` went to its end at 490 ms with no fault of the simulator. The Verilator runs
-of ``make test-long`` were not made here. ``top_sec_sync`` also passed in lite on ``birch`` on the
-release RTL (249 ms of sample time, 111 checks, 370 s wall and 415 s processor time), with the lock at
-29 ms and the sync applied by the dump at 199 ms.
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Test
+     - Build, seed
+     - Wall, processor
+   * - ``top_sync_gen``
+     - survey, ``amber``
+     - 1,394 s, 1,853 s
+   * - ``top_lock``
+     - survey, lite, ``amber``
+     - 570 s, 548 s and 239 s, 257 s
+   * - ``top_sustained``
+     - survey, lite, ``amber``
+     - 505 s, 494 s and 127 s, 164 s
+   * - ``top_search_lock``
+     - survey, lite, ``amber``
+     - 378 s, 317 s and 156 s, 183 s
+   * - ``top_stream_rates``
+     - survey, lite, ``amber``
+     - 54 s, 83 s and 28 s, 51 s
+   * - ``acq_busy_target``
+     - survey, lite, reduced, ``amber``
+     - 15 s, 28 s, 19 s, 39 s and 4 s, 7 s
+   * - ``loop_jitter_coherent``
+     - survey, lite, ``amber``
+     - 9 s, 11 s and 13 s, 15 s
+   * - ``top_track``
+     - survey, lite, ``cedar``
+     - 15 s, 41 s and 9 s, 30 s
+   * - ``top_raw``
+     - survey, lite, ``cedar``
+     - 14 s, 37 s and 9 s, 24 s
+   * - ``top_smoke``
+     - survey, lite, ``cedar``
+     - 3 s, 11 s and 2 s, 9 s
+   * - ``top_reset``
+     - survey, lite, ``cedar``
+     - 20 s, 49 s and 10 s, 30 s
+   * - ``top_random_init``
+     - survey, lite, ``cedar``
+     - 14 s, 41 s and 7 s, 24 s
+   * - ``lane_full_scale``
+     - survey, lite, ``amber``
+     - 22 s, 36 s and 7 s, 13 s
+   * - ``acq_four_after_long``
+     - survey, lite, reduced, ``amber``
+     - 6 s, 15 s, 5 s, 14 s and 3 s, 5 s
+   * - ``top_coherent``
+     - lite, ``amber``
+     - 424 s, 465 s
+   * - ``top_sync_gen``
+     - lite, ``amber``
+     - 392 s, 442 s
+
+The runs of ``top_coherent``, ``top_sync_retry``, ``top_sec_sync`` and ``top_side_peak`` in survey
+and of ``top_side_peak``, ``top_sec_sync`` and ``top_sync_retry`` in lite were not repeated on
+a944a40 for lack of time, so the checkers added after d31505d have not watched them. Their results
+above are on d31505d. The Verilator runs of ``make test-long`` were not made here.
 
 Reacquisition runs on the last RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
