@@ -2031,20 +2031,21 @@ above.
 Long runs on the last RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every simulator run of ``make test-long`` but those of ``top_reacq``, ``top_reacq_stop`` and
-``top_reacq_outage`` was made again on commit d31505d, whose RTL the ``final-rtl`` tag names, 38
-runs in all, and every one passed. The runs are on ``amber``, except the long runs of five short
-top-level tests, which use ``cedar``. Each run is
+Every simulator run that ``make test-long`` held on commit d31505d, whose RTL the ``final-rtl`` tag
+names, was made again on that commit, except those of ``top_reacq``, ``top_reacq_stop`` and
+``top_reacq_outage``. That is 38 runs, and every one passed. The runs are on ``amber``, except the
+long runs of five short top-level tests, which use ``cedar``. Each run is
 ``make build/make/runs/<test>.<build>.<seed>.poppy.result``, started from a build folder with no
 earlier run. The runs were made two at a time, longest first: the five long survey runs, the lite
 runs of the same tests, then the rest. They took 132 minutes of wall time in all, on a machine
-shared with other simulations, synthesis and proofs at a load of 10 to 26 on its eight cores, so the
+shared with other simulations and other work at a load of 10 to 26 on its eight cores, so the
 wall times are not a measure of the simulator's speed. The wall and processor seconds come from the
 run's ``time.txt``. The simulator ran at 110 to 140 % of a core although it is asked for one thread,
 so the processor time of a short run can exceed its wall time. The length is the sample time or the
 cycles that the log's closing lines give, otherwise the cycle of the last line of the log that
 carries one. Sample times follow from the sample counts in the log at 40.92 MHz in survey and
-16.368 MHz in lite. The reacquisition tests have a section of their own below.
+16.368 MHz in lite. The reacquisition tests, ``top_reacq_retries`` among them, have a section of
+their own below.
 
 .. list-table::
    :header-rows: 1
