@@ -745,10 +745,10 @@ Measured time
 is about its processor time divided by the number of cores. Every build and run prints its wall and
 processor seconds, and ``make test`` adds them up.
 
-The last run of ``.ci/run`` on a clean clone with an empty ``HOME`` was made on commit ebf417c, with
-the run lists of the move described below, eight jobs on the shared 8-core machine, and layout, long
-simulations and syntheses beside it (load 15 to 36). It passed in 3,729 s of wall time and took
-105 minutes of processor time, within the 180 minutes that keep a 2-core machine within its limit.
+The last run of ``.ci/run`` on a clean clone with an empty ``HOME`` was made on commit a944a40,
+whose design RTL is that of ``final-rtl``, with eight jobs on the shared 8-core machine and layout,
+long simulations and proofs beside it (load 5 to 22). It passed in 2,581 s of wall time and took
+109 minutes of processor time, within the 180 minutes that keep a 2-core machine within its limit.
 The processor times below are the user and system seconds of each step as ``make ci`` prints them.
 
 .. list-table::
@@ -760,24 +760,26 @@ The processor times below are the user and system seconds of each step as ``make
      - Wall time, and what ran
    * - ``make lint``
      - 0.3 min
-     - 23 s
+     - 20 s, with the register map's generator check
    * - ``make test``
-     - 91.9 min
-     - 3,063 s. 600 runs, all passed, none known to fail, and the testbench builds
+     - 96.9 min
+     - 2,051 s. 600 runs, all passed, none known to fail, and the testbench builds. The runs took
+       59.7 minutes of processor time and the builds the rest
    * - ``make coverage``
      - 0.03 min
-     - 3 s, over 192 Verilator runs. Lines 98.1 %, branches 97.4 %, 57 of 57 cover points
+     - 2 s, over 192 Verilator runs. Lines 98.1 %, branches 97.4 %, 57 of 57 cover points
    * - ``make elab``
      - 0.03 min
      - 2 s
    * - ``make mutants``
-     - 4.8 min
-     - 123 s, 37 rows passed, three listed in ``dv/mutants/open.tsv``
+     - 5.0 min
+     - 90 s, 37 rows passed, three listed in ``dv/mutants/open.tsv``
    * - ``make formal``
-     - 8.3 min
-     - 510 s, 22 proofs, one at a time
+     - 7.1 min
+     - 405 s, 22 proofs, one at a time
 
-The measured 105 minutes is well below the 165 computed below from the earlier run's time files.
+The run before it, on commit ebf417c, passed in 3,729 s and took 105 minutes of processor time.
+That run's 105 minutes was well below the 165 computed below from the earlier run's time files.
 Its testbench builds took 34.1 minutes of processor time by their own time files, against 45.2
 computed, and its runs about 56 minutes against 90.3. The difference was not looked into, and the
 figure was not measured on a machine of its own.
@@ -1707,7 +1709,7 @@ now starts the restarted channels with ``lock_count`` = 10, the setting of the l
 figures and of ``top_reacq``, and holds the relocked channels for 120 ms, so that a second loss
 fails the test whichever channel relocks last.
 
-The corrected test was run with ``make build/make/runs/top_reacq_outage.<build>.amber.poppy.result`` on
+The corrected test was run with ``make build/make/runs/top_reacq_outage.<build>.amber.<simulator>.result`` on
 the design RTL of this tree, which is that of commit f10fd2e, and ``top_reacq`` in survey beside it.
 
 .. list-table::
@@ -2045,7 +2047,7 @@ Every simulator run that ``make test-long`` held on commit d31505d, whose RTL th
 names, was made again on that commit, except those of ``top_reacq``, ``top_reacq_stop`` and
 ``top_reacq_outage``. That is 38 runs, and every one passed. The runs are on ``amber``, except the
 long runs of five short top-level tests, which use ``cedar``. Each run is
-``make build/make/runs/<test>.<build>.<seed>.poppy.result``, started from a build folder with no
+``make build/make/runs/<test>.<build>.<seed>.<simulator>.result``, started from a build folder with no
 earlier run. The runs were made two at a time, longest first: the five long survey runs, the lite
 runs of the same tests, then the rest. They took 132 minutes of wall time in all, on a machine
 shared with other simulations and other work at a load of 10 to 26 on its eight cores, so the
@@ -2325,7 +2327,7 @@ Reacquisition runs on the last RTL
 The reacquisition tests were run under the simulator on ``amber`` on the RTL of commit d31505d,
 which the ``final-rtl`` tag names. ``top_reacq`` ran on that commit as it is. The other runs were
 made with ``top_reacq_retries`` added to the testbench, which changes no RTL and no other test.
-Each run is ``make build/make/runs/<test>.<build>.amber.poppy.result``, and the runs were made two
+Each run is ``make build/make/runs/<test>.<build>.amber.<simulator>.result``, and the runs were made two
 at a time on a machine shared with other simulations at a load of 12 to 22 on its eight cores. The
 wall and processor seconds come from the run's ``time.txt``, and the length is the last cycle that
 the run's log gives. ``top_reacq_outage`` was not run here.
