@@ -1690,36 +1690,58 @@ every result bit for bit by design, and their own unit tests and ``top_track`` p
 the other long runs were not repeated on them. The two survey runs of ``top_reacq`` and
 ``top_reacq_stop`` ran side by side, each with about a third of a core of the loaded machine.
 
-Under Verilator, ``top_sustained``, ``top_lock`` and ``top_search_lock`` were run in both builds on
-the design RTL of commit aa13537 on ``amber``. The tree was commit d8378ff, whose
-testbench differs from the release only in flushing the tests' progress lines. Every run used the
+Under Verilator, ``top_sustained``, ``top_lock`` and ``top_search_lock`` were run on ``amber`` on the
 one-thread bench without counters of "Long runs" above, with ``make VERILATOR_THREADS=1
 build/make-threads1/runs/<test>.<build>.amber.verilator.result`` (``make sustained-survey`` makes the
-same survey run of ``top_sustained``). Three runs at a time shared the machine, whose load stayed
-between 12 and 24 on its eight cores, so a run's wall time was about 1.5 times its processor time.
-The rate is simulated core cycles per second of wall time and of processor time. The lite bench took
-723 s of wall time and 1,091 s of processor time to build, and the survey bench 1,132 s and 1,244 s.
+same survey run of ``top_sustained``). The survey runs were made on commit d31505d, whose design RTL
+is that of commit fa5ee5c and of the tag ``final-rtl``. ``top_lock`` and ``top_search_lock`` ran side
+by side, and ``top_sustained`` followed ``top_search_lock``. The shared machine's load stayed between
+11 and 22 on its eight cores, so each run had about three quarters of a core. The survey bench took
+968 s of wall time and 1,171 s of processor time to build. The lite rows on aa13537 were run on tree
+d8378ff, whose testbench differs from the release only in flushing the tests' progress lines,
+three runs at a time at a load of 12 to 24. The design RTL of d31505d differs from aa13537 in the
+two places given in "Long runs on the last RTL". The cycles are those of the run's close, and the
+rate is simulated core cycles per second of wall time and of processor time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 9 37 10 13 13
+   :widths: 16 8 9 33 9 12 13
 
    * - Test
      - Build
+     - Commit
      - Result
      - Cycles
      - Wall, processor
      - Rate, wall and processor
+   * - ``top_lock``
+     - survey
+     - d31505d
+     - pass, 455 checks, as in the simulator's run. The channels locked at 44 and 79 ms (samples
+       1,804,542 and 3,243,633), and all 15 symbols after lock agreed with the generator
+     - 42.6 M
+     - 7,290 s, 5,834 s
+     - 5,840 and 7,300
+   * - ``top_search_lock``
+     - survey
+     - d31505d
+     - pass, 153 checks, as in the simulator's run. The channel locked 63 ms after the handoff, at
+       41.4 dB-Hz
+     - 24.5 M
+     - 4,564 s, 3,435 s
+     - 5,370 and 7,130
    * - ``top_sustained``
      - survey
+     - d31505d
      - pass, 17,436 checks, with every figure of the simulator's run in "Sustained correlation"
-       (1,404 updates, worst 740 cycles from the dump and 64 from acceptance, 97.5 % busy,
-       25,574 raw blocks)
+       (1,404 of 1,404 updates, mean 404 and worst 740 cycles from the dump and 64 from acceptance,
+       97.5 % busy, 25,574 raw blocks)
      - 13.15 M
-     - 2,747 s, 1,759 s
-     - 4,790 and 7,480
+     - 2,183 s, 1,922 s
+     - 6,020 and 6,840
    * - ``top_sustained``
      - lite
+     - aa13537
      - pass, 5,855 checks (480 updates, worst 288 cycles from the dump and 64 from acceptance,
        97.5 % busy, 2,556 raw blocks). The simulator's run on commit 0e2e1a4 had 5,843 checks
        and 474 updates
@@ -1728,38 +1750,31 @@ The rate is simulated core cycles per second of wall time and of processor time.
      - 10,800 and 14,100
    * - ``top_search_lock``
      - lite
+     - aa13537
      - pass, 169 checks. The channel locked 74 ms after the handoff
      - 27.7 M
      - 2,463 s, 1,568 s
      - 11,300 and 17,700
    * - ``top_lock``
      - lite
+     - aa13537
      - pass, 531 checks. The channels locked at 49 and 104 ms, and all 17 symbols after lock agreed
        with the generator
      - 50.8 M
      - 4,349 s, 2,888 s
      - 11,700 and 17,600
-   * - ``top_lock``
-     - survey
-     - stopped unfinished at 65 ms for lack of time, with no failed check in 112 tracking and 130
-       measurement records. Channel 0 locked at 44 ms and channel 9 was still in pull-in
-     - 21.3 M
-     - 2,912 s, 2,524 s
-     - 7,300 and 8,400
-   * - ``top_search_lock``
-     - survey
-     - stopped unfinished 40 ms after the handoff for lack of time, with no failed check. The
-       search passed and the channel was still in pull-in, 0.035 chip from the truth
-     - 16.6 M
-     - 2,151 s, 2,021 s
-     - 7,700 and 8,200
 
-The two stopped runs count only the cycles of their last progress line. At about 17,700 cycles per
-processor second in lite and 7,500 to 8,400 in survey, 100 ms of sample time (32.7 M cycles) takes
-about 31 minutes of processor time in lite and 65 to 73 in survey, so the runs of 210 to 490 ms of
-the other long tests would take 1.1 to 2.5 hours each in lite and 2.3 to 6 hours in survey.
-``top_reacq``, ``top_reacq_stop``, ``top_sync_gen``, ``top_side_peak``, ``top_coherent``,
-``top_sec_sync``, ``top_sync_retry`` and ``top_reacq_outage`` have not been run under Verilator.
+``top_sustained`` in survey had also passed on aa13537 with the same figures. The survey runs of
+``top_lock`` and ``top_search_lock`` on aa13537 were stopped unfinished for lack of time, ``top_lock``
+at 65 ms and ``top_search_lock`` 40 ms after its handoff, with no failed check, at 8,400 and 8,200
+cycles per processor second. The lite runs were not repeated on d31505d for lack of time.
+
+At 6,800 to 7,300 cycles per processor second in survey on the loaded machine and 17,700 in lite,
+100 ms of sample time (32.7 M cycles) takes about 75 to 80 minutes of processor time in survey and 31
+in lite, so the runs of 210 to 490 ms of the other long tests would take 1.1 to 2.5 hours each in
+lite and 2.6 to 6.5 hours in survey. ``top_reacq``, ``top_reacq_stop``, ``top_sync_gen``,
+``top_side_peak``, ``top_coherent``, ``top_sec_sync``, ``top_sync_retry`` and ``top_reacq_outage``
+have not been run under Verilator.
 
 Long runs of the last changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
