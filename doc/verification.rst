@@ -1693,13 +1693,14 @@ the other long runs were not repeated on them. The two survey runs of ``top_reac
 Under Verilator, ``top_sustained``, ``top_lock`` and ``top_search_lock`` were run on ``amber`` on the
 one-thread bench without counters of "Long runs" above, with ``make VERILATOR_THREADS=1
 build/make-threads1/runs/<test>.<build>.amber.verilator.result`` (``make sustained-survey`` makes the
-same survey run of ``top_sustained``). The survey runs were made on commit d31505d, whose design RTL
-is that of commit fa5ee5c and of the tag ``final-rtl``. ``top_lock`` and ``top_search_lock`` ran side
-by side, and ``top_sustained`` followed ``top_search_lock``. The shared machine's load stayed between
-11 and 22 on its eight cores, so each run had about three quarters of a core. The survey bench took
-968 s of wall time and 1,171 s of processor time to build. The lite rows on aa13537 were run on tree
-d8378ff, whose testbench differs from the release only in flushing the tests' progress lines,
-three runs at a time at a load of 12 to 24. The design RTL of d31505d differs from aa13537 in the
+same survey run of ``top_sustained``). Commit d31505d has the design RTL of commit fa5ee5c and of the
+tag ``final-rtl``. On it the survey runs of ``top_lock`` and ``top_search_lock`` ran side by side,
+and ``top_sustained`` followed ``top_search_lock``, at a load of 11 to 22 on the shared machine's
+eight cores, so each run had about three quarters of a core. The lite runs followed two at a time at
+a lower load, with nearly a whole core each. The survey bench took 968 s of wall time and 1,171 s of
+processor time to build, and the lite bench 901 s and 876 s. The rows on aa13537 were run on tree
+d8378ff, whose testbench differs from the release only in flushing the tests' progress lines, three
+runs at a time at a load of 12 to 24. The design RTL of d31505d differs from aa13537 in the
 two places given in "Long runs on the last RTL". The cycles are those of the run's close, and the
 rate is simulated core cycles per second of wall time and of processor time.
 
@@ -1741,20 +1742,30 @@ rate is simulated core cycles per second of wall time and of processor time.
      - 6,020 and 6,840
    * - ``top_sustained``
      - lite
-     - aa13537
-     - pass, 5,855 checks (480 updates, worst 288 cycles from the dump and 64 from acceptance,
-       97.5 % busy, 2,556 raw blocks). The simulator's run on commit 0e2e1a4 had 5,843 checks
-       and 474 updates
+     - d31505d
+     - pass, 5,855 checks, as on aa13537 (480 of 480 updates, mean 188 and worst 288 cycles from the
+       dump and 64 from acceptance, 97.5 % busy, 2,556 raw blocks). The simulator's run on commit
+       0e2e1a4 had 5,843 checks and 474 updates
      - 13.17 M
-     - 1,221 s, 936 s
-     - 10,800 and 14,100
+     - 917 s, 910 s
+     - 14,400 and 14,500
    * - ``top_search_lock``
      - lite
-     - aa13537
-     - pass, 169 checks. The channel locked 74 ms after the handoff
+     - d31505d
+     - pass, 169 checks, as in the simulator's run. The channel locked 73 ms after the handoff, at
+       42.1 dB-Hz
      - 27.7 M
-     - 2,463 s, 1,568 s
-     - 11,300 and 17,700
+     - 1,452 s, 1,444 s
+     - 19,100 and 19,200
+   * - ``top_lock``
+     - lite
+     - d31505d
+     - stopped unfinished at 105 ms for lack of time, with no failed check in 160 tracking and 210
+       measurement records and 7 symbols. The channels locked at 104 and 49 ms (samples 1,703,891
+       and 806,406), as on aa13537, and channel 0 had not yet closed its six symbols
+     - 34.4 M
+     - 1,649 s, 1,648 s
+     - 20,900 and 20,900
    * - ``top_lock``
      - lite
      - aa13537
@@ -1767,12 +1778,13 @@ rate is simulated core cycles per second of wall time and of processor time.
 ``top_sustained`` in survey had also passed on aa13537 with the same figures. The survey runs of
 ``top_lock`` and ``top_search_lock`` on aa13537 were stopped unfinished for lack of time, ``top_lock``
 at 65 ms and ``top_search_lock`` 40 ms after its handoff, with no failed check, at 8,400 and 8,200
-cycles per processor second. The lite runs were not repeated on d31505d for lack of time.
+cycles per processor second. The stopped run counts only the cycles of its last progress line, and
+the lite row of ``top_lock`` on aa13537 stays as the last run of that test in lite to its end.
 
-At 6,800 to 7,300 cycles per processor second in survey on the loaded machine and 17,700 in lite,
-100 ms of sample time (32.7 M cycles) takes about 75 to 80 minutes of processor time in survey and 31
-in lite, so the runs of 210 to 490 ms of the other long tests would take 1.1 to 2.5 hours each in
-lite and 2.6 to 6.5 hours in survey. ``top_reacq``, ``top_reacq_stop``, ``top_sync_gen``,
+At about 7,200 cycles per processor second in survey and 17,600 to 20,900 in lite, the rates of
+``top_lock`` and ``top_search_lock``, 100 ms of sample time (32.7 M cycles) takes about 76 minutes of
+processor time in survey and 26 to 31 in lite. The runs of 210 to 490 ms of the other long tests
+would therefore take 1.0 to 2.5 hours each in lite and 2.7 to 6.2 hours in survey. ``top_reacq``, ``top_reacq_stop``, ``top_sync_gen``,
 ``top_side_peak``, ``top_coherent``, ``top_sec_sync``, ``top_sync_retry`` and ``top_reacq_outage``
 have not been run under Verilator.
 
