@@ -181,20 +181,8 @@ module kg_dump_queue_formal
   end
 
   // Step a pointer forward with the wrap of its FIFO
-  function automatic logic [LANE_PTR_W-1:0] wrap_lane(input logic [LANE_PTR_W-1:0] pointer,
-                                                      input logic [LANE_LEVEL_W-1:0] step);
-    logic [LANE_LEVEL_W:0] sum;
-    sum = (LANE_LEVEL_W + 1)'(pointer) + (LANE_LEVEL_W + 1)'(step);
-    if (sum >= (LANE_LEVEL_W + 1)'(LANE_DEPTH)) sum = sum - (LANE_LEVEL_W + 1)'(LANE_DEPTH);
-    return LANE_PTR_W'(sum);
-  endfunction
-
-  function automatic logic [BATCH_PTR_W-1:0] wrap_batch(input logic [BATCH_PTR_W-1:0] pointer,
-                                                        input logic [BATCH_LEVEL_W-1:0] step);
-    logic [BATCH_LEVEL_W:0] sum;
-    sum = (BATCH_LEVEL_W + 1)'(pointer) + (BATCH_LEVEL_W + 1)'(step);
-    if (sum >= (BATCH_LEVEL_W + 1)'(BATCH_DEPTH)) sum = sum - (BATCH_LEVEL_W + 1)'(BATCH_DEPTH);
-    return BATCH_PTR_W'(sum);
+  function automatic int wrap(input int pointer, input int step, input int depth);
+    return (pointer + step >= depth) ? pointer + step - depth : pointer + step;
   endfunction
 
   // Keep every FIFO's pointers in step with its level, and every count within a lane's channels
@@ -203,9 +191,9 @@ module kg_dump_queue_formal
       if (started && rst_n) begin
         a_lane_level : assert (u_queue.lane_level[l] <= LANE_DEPTH);
         a_lane_pointers :
-        assert (wrap_lane(
-            u_queue.g_lane[l].u_fifo.read_ptr, u_queue.lane_level[l]
-        ) == u_queue.g_lane[l].u_fifo.write_ptr);
+        assert (wrap(
+            int'(u_queue.g_lane[l].u_fifo.read_ptr), int'(u_queue.lane_level[l]), LANE_DEPTH
+        ) == int'(u_queue.g_lane[l].u_fifo.write_ptr));
         a_lane_read_ptr : assert (u_queue.g_lane[l].u_fifo.read_ptr <= LANE_PTR_W'(LANE_DEPTH - 1));
         a_sample_count : assert (u_queue.sample_count_q[l] <= COUNT_W'(CHANNELS_PER_LANE));
         if (u_queue.draining_q) begin
@@ -219,9 +207,9 @@ module kg_dump_queue_formal
     if (started && rst_n) begin
       a_batch_level : assert (u_queue.batch_level <= BATCH_DEPTH);
       a_batch_pointers :
-      assert (wrap_batch(
-          u_queue.u_batches.read_ptr, u_queue.batch_level
-      ) == u_queue.u_batches.write_ptr);
+      assert (wrap(
+          int'(u_queue.u_batches.read_ptr), int'(u_queue.batch_level), BATCH_DEPTH
+      ) == int'(u_queue.u_batches.write_ptr));
       a_batch_read_ptr : assert (u_queue.u_batches.read_ptr <= BATCH_PTR_W'(BATCH_DEPTH - 1));
     end
   end

@@ -170,7 +170,6 @@ module kg_mgr_jobs_chk
   a_reuse_held :
   assert property (@(posedge clk) disable iff (!rst_n) out_reuse |-> reacq_held);
 
-
   c_rebuild :
   cover property (@(posedge clk) disable iff (!rst_n)
       reacq_held && reacq_copy_reuse && acq_valid && acq_data != reacq_copy);
