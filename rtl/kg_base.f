@@ -2,6 +2,7 @@ rtl/pkg/kg_pkg.sv
 rtl/pkg/kg_csr_pkg.sv
 rtl/pkg/kg_acq_pkg.sv
 rtl/if/kg_slot_if.sv
+rtl/if/kg_notch_if.sv
 rtl/if/kg_decim_if.sv
 rtl/if/kg_raw_if.sv
 rtl/if/kg_code_rd_if.sv

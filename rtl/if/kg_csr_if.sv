@@ -7,6 +7,8 @@ interface kg_csr_if;
 
   fe_cfg_t [NUM_ANTENNAS-1:0]    fe_cfg;
   fe_status_t [NUM_ANTENNAS-1:0] fe_status;
+  notch_cfg_t [NUM_ANTENNAS-1:0] notch_cfg;
+  notch_status_t [NUM_ANTENNAS-1:0] notch_status;
   time_status_t                  time_status;
   logic                          codegen_ready;
   lane_status_t [NUM_LANES-1:0]  lane_status;
@@ -30,13 +32,13 @@ interface kg_csr_if;
   logic [NUM_IRQ-1:0]            irq_event;
 
   modport regfile(
-      output fe_cfg, loop_cfg, meas_cfg, ring_cfg, raw_cfg, pps_cfg, handoff_cfg, reacq_cfg, acq_cfg,
+      output fe_cfg, notch_cfg, loop_cfg, meas_cfg, ring_cfg, raw_cfg, pps_cfg, handoff_cfg, reacq_cfg, acq_cfg,
       event_pop,
-      input fe_status, time_status, codegen_ready, lane_status, loop_status, mgr_status, meas_status,
+      input fe_status, notch_status, time_status, codegen_ready, lane_status, loop_status, mgr_status, meas_status,
       ring_status, raw_status, pps_status, time_mark_status, acq_status, irq_event);
   modport units(
-      input fe_cfg, loop_cfg, meas_cfg, ring_cfg, raw_cfg, pps_cfg, handoff_cfg, reacq_cfg, acq_cfg,
+      input fe_cfg, notch_cfg, loop_cfg, meas_cfg, ring_cfg, raw_cfg, pps_cfg, handoff_cfg, reacq_cfg, acq_cfg,
       event_pop,
-      output fe_status, time_status, codegen_ready, lane_status, loop_status, mgr_status, meas_status,
+      output fe_status, notch_status, time_status, codegen_ready, lane_status, loop_status, mgr_status, meas_status,
       ring_status, raw_status, pps_status, time_mark_status, acq_status, irq_event);
 endinterface

@@ -33,6 +33,47 @@ package kg_csr_pkg;
     logic               paired;
   } fe_status_t;
 
+  // Notch units: survey sections, lite pairs of sections
+  typedef enum logic [1:0] {
+    NOTCH_OFF    = 2'd0,
+    NOTCH_AUTO   = 2'd1,
+    NOTCH_FORCED = 2'd2,
+    NOTCH_FIXED  = 2'd3
+  } notch_mode_e;
+
+  typedef struct packed {
+    notch_mode_e                 mode;
+    logic [NOTCH_A_W-1:0]        a;
+    logic [NOTCH_SHIFT_W-1:0]    step_shift;
+    logic [NOTCH_THRESHOLD_W-1:0] on_threshold;
+    logic [NOTCH_THRESHOLD_W-1:0] off_threshold;
+    logic [NOTCH_HOLD_W-1:0]     hold;
+    notch_z_t                    fixed_z;
+  } notch_unit_cfg_t;
+
+  typedef struct packed {
+    notch_unit_cfg_t [NOTCH_UNITS-1:0] unit;
+    logic [31:0]                       settle;
+    logic [NOTCH_GAIN_W-1:0]           level;
+    logic                              gain_override;
+    logic [NOTCH_GAIN_W-1:0]           gain_value;
+  } notch_cfg_t;
+
+  typedef struct packed {
+    logic               notching;
+    logic               xf_limit;
+    logic [COUNT_W-1:0] engage_count;
+    logic [COUNT_W-1:0] clip_count;
+    notch_z_t           z;
+  } notch_unit_status_t;
+
+  typedef struct packed {
+    notch_unit_status_t [NOTCH_UNITS-1:0] unit;
+    logic [NOTCH_GAIN_W-1:0]              gain;
+    logic [COUNT_W-1:0]                   clip_count;
+    logic                                 flag;
+  } notch_status_t;
+
   // Slot timer and sample time
   typedef struct packed {
     sample_n_t sample_n;

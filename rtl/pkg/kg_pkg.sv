@@ -144,6 +144,36 @@ package kg_pkg;
 
   typedef tap_acc_t [NUM_TAPS-1:0] dump_taps_t;
 
+  // Adaptive notch sections
+  localparam int NOTCH_UNITS = 2;
+  localparam int NOTCH_A_W = 4;
+  localparam int NOTCH_A_MIN = 3;
+  localparam int NOTCH_A_MAX = 8;
+  localparam int NOTCH_SHIFT_W = 4;
+  localparam int NOTCH_THRESHOLD_W = 16;
+  localparam int NOTCH_HOLD_W = 16;
+  localparam int NOTCH_GAIN_W = 8;
+  localparam int NOTCH_SAMPLE_W = 10;
+  localparam int NOTCH_SAMPLE_FRAC = 2;
+  localparam int NOTCH_XF_W = 16;
+  localparam int NOTCH_Z_W = 16;
+  localparam int NOTCH_Z_FRAC = 14;
+  localparam int NOTCH_Z_ACC_W = 24;
+  localparam int NOTCH_Z_ACC_FRAC = 22;
+
+  typedef struct packed {
+    logic signed [NOTCH_Z_W-1:0] i;
+    logic signed [NOTCH_Z_W-1:0] q;
+  } notch_z_t;
+
+  // Notch state change of one unit, with the first sample in the new state
+  typedef struct packed {
+    logic [ANTENNA_W-1:0] antenna;
+    logic                 unit;
+    logic                 notching;
+    sample_n_t            sample_n;
+  } notch_event_t;
+
   // Dump events
   typedef struct packed {
     lane_t                lane;
@@ -370,7 +400,8 @@ package kg_pkg;
     MGR_EVENT_STARTED    = 3'd1,
     MGR_EVENT_LOST       = 3'd2,
     MGR_EVENT_RELEASED   = 3'd3,
-    MGR_EVENT_NO_CHANNEL = 3'd4
+    MGR_EVENT_NO_CHANNEL = 3'd4,
+    MGR_EVENT_NOTCH      = 3'd5
   } mgr_event_e;
 
   // Channel manager decisions
@@ -444,7 +475,8 @@ package kg_pkg;
     logic [SEC_IDX_W-1:0]          sec_idx;
     logic [1:0]                    reserved_w4a;
     logic [CHIP_IDX_W-1:0]         chip_idx;
-    logic [6:0]                    reserved_w3;
+    logic [5:0]                    reserved_w3;
+    logic                          notch;
     logic                          antenna;
     logic [3:0]                    track_state;
     logic [3:0]                    ms_idx;
@@ -561,6 +593,7 @@ package kg_pkg;
   localparam int IRQ_SEC_SYNC = 15;
   localparam int IRQ_MGR_EVENT = 16;
   localparam int IRQ_PPS = 17;
-  localparam int NUM_IRQ = 18;
+  localparam int IRQ_NOTCH = 18;
+  localparam int NUM_IRQ = 19;
 
 endpackage
