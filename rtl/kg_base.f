@@ -10,6 +10,7 @@ rtl/if/kg_stream_if.sv
 rtl/if/kg_update_if.sv
 rtl/if/kg_dump_rd_if.sv
 rtl/if/kg_capture_if.sv
+rtl/if/kg_late_fix_if.sv
 rtl/if/kg_csr_if.sv
 rtl/if/kg_sec_rd_if.sv
 rtl/if/kg_acq_snap_if.sv

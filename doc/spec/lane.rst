@@ -209,6 +209,47 @@ answers with ``chips_ok`` = 0 until its buffers refill, so the taps of those
 samples stay unchanged. A nonzero ``sec_adjust`` makes the secondary index jump,
 and ``sec_chip`` then reads 0 for up to 1,024 cycles.
 
+Correction module
+~~~~~~~~~~~~~~~~~
+
+The correction is built in ``kg_lane_late_fix``, which sits beside
+``kg_lane_nco`` in each lane. ``kg_lane_nco`` holds the channel state, the
+pending registers and the slot pipeline, and the two are joined by the
+interface ``kg_late_fix_if`` (modport ``nco`` drives it and modport ``fix``
+answers). For channel k the NCO hands over the factors and the lateness in
+cycle k + 2 of the slot and takes the corrected state back in cycle k + 5, so
+the module adds no cycle to the pipeline. A factor is passed whole and only its
+lateness is gated, because a lateness of zero gives no correction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Cycle
+     - Description
+   * - ``cmd_late``, ``loop_late``
+     - k + 2
+     - A late START applies, or a late loop update is taken
+   * - ``cmd_lateness``, ``loop_lateness``
+     - k + 2
+     - L of the command or the loop update (8 bits)
+   * - ``cmd_carr_factor``, ``cmd_code_factor``
+     - k + 2
+     - ``carr_rate`` and ``code_rate`` of the command, 33-bit signed
+   * - ``loop_carr_factor``, ``loop_code_factor``
+     - k + 2
+     - New less old ``carr_rate`` and ``code_rate`` of the loop update, 33-bit
+       signed
+   * - ``ms_idx``
+     - k + 3
+     - ``ms_idx`` of the state
+   * - ``state``
+     - k + 4
+     - The state after the updates and the ``sec_adjust`` of the slot
+   * - ``fixed_state``
+     - k + 5
+     - That state with the correction added, returned to the NCO
+
 Replica and taps
 ----------------
 

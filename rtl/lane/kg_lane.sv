@@ -98,6 +98,8 @@ module kg_lane
   logic signed [PRODUCT_W-1:0] product_q[NUM_TAPS];
   dump_event_t product_event;
 
+  kg_late_fix_if late_fix ();
+
   // Channel NCOs
   kg_lane_nco u_nco (
       .clk                 (clk),
@@ -144,7 +146,14 @@ module kg_lane
       .out_last            (nco_last),
       .out_epoch           (nco_epoch),
       .late_increment      (late_increment),
-      .stale_increment     (stale_increment)
+      .stale_increment     (stale_increment),
+      .late_fix            (late_fix)
+  );
+
+  // Late-update correction
+  kg_lane_late_fix u_late_fix (
+      .clk     (clk),
+      .late_fix(late_fix)
   );
 
   // Code chips

@@ -4,66 +4,58 @@ module kg_lane_nco
   import kg_pkg::*;
   import kg_build_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            slot_start,
-    input  sample_n_t                       slot_sample_n,
-    input  cplx_sample_t [NUM_ANTENNAS-1:0] slot_sample,
-    input  logic                            cmd_valid,
-    input  slot_t                           cmd_slot,
-    input  gen_t                            cmd_gen,
-    input  sample_n_t                       cmd_apply_sample,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 slot_start,
+    input  sample_n_t                            slot_sample_n,
+    input  cplx_sample_t      [NUM_ANTENNAS-1:0] slot_sample,
+    input  logic                                 cmd_valid,
+    input  slot_t                                cmd_slot,
+    input  gen_t                                 cmd_gen,
+    input  sample_n_t                            cmd_apply_sample,
     // Codes of a START go straight to the code fetch
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lane_cmd_t                       cmd_payload,
+    input  lane_cmd_t                            cmd_payload,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                            cmd_ready,
-    output logic                            load_valid,
-    input  logic                            load_ready,
-    input  logic                            loop_valid,
-    input  slot_t                           loop_slot,
-    input  gen_t                            loop_gen,
-    input  sample_n_t                       loop_apply_sample,
-    input  loop_update_t                    loop_payload,
-    output logic                            loop_ready,
-    output logic                            look_valid,
-    output slot_t                           look_slot,
-    output logic         [  CHIP_IDX_W-1:0] look_chip,
-    output logic         [   SEC_IDX_W-1:0] look_sec_idx,
-    input  logic                            capture_arm,
-    input  sample_n_t                       capture_epoch_sample,
-    output logic                            capture_we,
-    output slot_t                           capture_slot,
-    output capture_t                        capture_data,
-    output logic                            capture_done,
-    output logic                            out_valid,
-    output slot_t                           out_slot,
-    output sample_n_t                       out_sample_n,
-    output cplx_sample_t                    out_sample,
-    output nco_state_t                      out_nco,
-    output gen_t                            out_gen,
-    output logic         [   ANTENNA_W-1:0] out_antenna,
-    output logic         [   SPACING_W-1:0] out_code_spacing,
-    output logic         [   SPACING_W-1:0] out_subc_spacing,
-    output logic                            out_active,
-    output logic                            out_accumulate,
-    output logic                            out_restart,
-    output logic                            out_last,
-    output logic                            out_epoch,
-    output logic         [             1:0] late_increment,
-    output logic                            stale_increment
+    output logic                                 cmd_ready,
+    output logic                                 load_valid,
+    input  logic                                 load_ready,
+    input  logic                                 loop_valid,
+    input  slot_t                                loop_slot,
+    input  gen_t                                 loop_gen,
+    input  sample_n_t                            loop_apply_sample,
+    input  loop_update_t                         loop_payload,
+    output logic                                 loop_ready,
+    output logic                                 look_valid,
+    output slot_t                                look_slot,
+    output logic              [  CHIP_IDX_W-1:0] look_chip,
+    output logic              [   SEC_IDX_W-1:0] look_sec_idx,
+    input  logic                                 capture_arm,
+    input  sample_n_t                            capture_epoch_sample,
+    output logic                                 capture_we,
+    output slot_t                                capture_slot,
+    output capture_t                             capture_data,
+    output logic                                 capture_done,
+    output logic                                 out_valid,
+    output slot_t                                out_slot,
+    output sample_n_t                            out_sample_n,
+    output cplx_sample_t                         out_sample,
+    output nco_state_t                           out_nco,
+    output gen_t                                 out_gen,
+    output logic              [   ANTENNA_W-1:0] out_antenna,
+    output logic              [   SPACING_W-1:0] out_code_spacing,
+    output logic              [   SPACING_W-1:0] out_subc_spacing,
+    output logic                                 out_active,
+    output logic                                 out_accumulate,
+    output logic                                 out_restart,
+    output logic                                 out_last,
+    output logic                                 out_epoch,
+    output logic              [             1:0] late_increment,
+    output logic                                 stale_increment,
+           kg_late_fix_if.nco                    late_fix
 );
 
   localparam int LATE_W = 8;
-  localparam int FACTOR_W = CARR_RATE_W + 1;
-  localparam int FACTOR_SPLIT = 17;
-  localparam int BOTTOM_W = FACTOR_SPLIT + 5;
-  localparam int TOP_W = FACTOR_W - FACTOR_SPLIT + 5;
-  localparam int SUM_W = 44;
-  localparam int TERMS = 9;
-  localparam int LOW_SUM_W = CARR_PHASE_W + 4;
-  localparam int STEP_W = SUM_W - CARR_PHASE_W;
-  localparam int CHIP_OFS_W = SUM_W - CODE_FRAC_W;
   localparam int HALF_N_W = SAMPLE_N_W / 2;
   localparam logic [CHIP_IDX_W-1:0] LAST_CHIP = CHIP_IDX_W'(PRIMARY_LEN - 1);
   localparam logic [SEC_IDX_W-1:0] LAST_SEC = SEC_IDX_W'(SECONDARY_LEN - 1);
@@ -82,54 +74,6 @@ module kg_lane_nco
     logic              late;
     logic [LATE_W-1:0] lateness;
   } apply_check_t;
-
-  typedef logic [TERMS-1:0][SUM_W-1:0] terms_t;
-
-  function automatic logic signed [4:0] nibble(input logic [3:0] value);
-    return $signed({1'b0, value});
-  endfunction
-
-  // Multiply the unsigned bottom or the signed top of a factor by a lateness nibble
-  function automatic logic signed [BOTTOM_W-1:0] bottom_product(
-      input logic [FACTOR_SPLIT-1:0] bottom, input logic [3:0] value);
-    return BOTTOM_W'($signed({1'b0, bottom})) * BOTTOM_W'(nibble(value));
-  endfunction
-
-  function automatic logic signed [TOP_W-1:0] top_product(
-      input logic signed [FACTOR_W-FACTOR_SPLIT-1:0] top, input logic [3:0] value);
-    return TOP_W'(top) * TOP_W'(nibble(value));
-  endfunction
-
-  // Place the product of a factor half and a lateness nibble at its weight
-  function automatic logic [SUM_W-1:0] bottom_term(input logic signed [BOTTOM_W-1:0] part,
-                                                   input int digit);
-    return SUM_W'(part) << (4 * digit);
-  endfunction
-
-  function automatic logic [SUM_W-1:0] top_term(input logic signed [TOP_W-1:0] part,
-                                                input int digit);
-    return SUM_W'(part) << (FACTOR_SPLIT + 4 * digit);
-  endfunction
-
-  // Add the terms below the phase, keeping the carries out
-  function automatic logic [LOW_SUM_W-1:0] low_sum(input terms_t terms);
-    logic [LOW_SUM_W-1:0] sum;
-    sum = '0;
-    for (int term = 0; term < TERMS; term++) begin
-      sum = sum + LOW_SUM_W'(terms[term][CARR_PHASE_W-1:0]);
-    end
-    return sum;
-  endfunction
-
-  // Add the terms above the phase, without the carries from below
-  function automatic logic [STEP_W-1:0] high_sum(input terms_t terms);
-    logic [STEP_W-1:0] sum;
-    sum = '0;
-    for (int term = 0; term < TERMS; term++) begin
-      sum = sum + terms[term][SUM_W-1:CARR_PHASE_W];
-    end
-    return sum;
-  endfunction
 
   // Compare a sample with an apply sample in two halves
   // The halves are subtracted apart and joined by their flags, as a 48-bit carry chain missed the clock.
@@ -228,8 +172,6 @@ module kg_lane_nco
   logic                            b_start;
   logic                            b_loop_stale;
   logic                            b_loop_take;
-  logic signed  [   CARR_RATE_W:0] b_loop_carr_factor;
-  logic signed  [   CODE_RATE_W:0] b_loop_code_factor;
 
   // Stage C
   logic                            c_valid;
@@ -247,14 +189,6 @@ module kg_lane_nco
   logic                            c_restart;
   logic                            c_sec_apply;
   logic         [   SEC_IDX_W-1:0] c_sec_adjust;
-  logic signed  [   CARR_RATE_W:0] c_cmd_carr_factor;
-  logic signed  [   CODE_RATE_W:0] c_cmd_code_factor;
-  logic signed  [   CARR_RATE_W:0] c_loop_carr_factor;
-  logic signed  [   CODE_RATE_W:0] c_loop_code_factor;
-  logic         [      LATE_W-1:0] c_cmd_carr_lateness [                2];
-  logic         [      LATE_W-1:0] c_cmd_code_lateness [                2];
-  logic         [      LATE_W-1:0] c_loop_carr_lateness[                2];
-  logic         [      LATE_W-1:0] c_loop_code_lateness[                2];
   logic         [   SEC_IDX_W-1:0] c_sec_sum;
   logic         [   SEC_IDX_W+1:0] c_sec_sum_wide;
 
@@ -272,24 +206,12 @@ module kg_lane_nco
   logic                            d_sub_dump;
   chan_status_t                    d_status;
   logic                            d_restart;
-  logic signed  [    BOTTOM_W-1:0] d_cmd_carr_bottom   [                2];
-  logic signed  [       TOP_W-1:0] d_cmd_carr_top      [                2];
-  logic signed  [    BOTTOM_W-1:0] d_cmd_code_bottom   [                2];
-  logic signed  [       TOP_W-1:0] d_cmd_code_top      [                2];
-  logic signed  [    BOTTOM_W-1:0] d_loop_carr_bottom  [                2];
-  logic signed  [       TOP_W-1:0] d_loop_carr_top     [                2];
-  logic signed  [    BOTTOM_W-1:0] d_loop_code_bottom  [                2];
-  logic signed  [       TOP_W-1:0] d_loop_code_top     [                2];
-  terms_t                          d_phase_terms;
-  terms_t                          d_code_terms;
-  logic         [  CHIP_IDX_W-1:0] d_ms_base;
 
   // Stage E
   logic                            e_valid;
   slot_t                           e_slot;
   sample_n_t                       e_sample_n;
   cplx_sample_t                    e_sample;
-  nco_state_t                      e_state;
   logic                            e_active;
   gen_t                            e_gen;
   logic         [   ANTENNA_W-1:0] e_antenna;
@@ -298,16 +220,6 @@ module kg_lane_nco
   logic                            e_sub_dump;
   chan_status_t                    e_status;
   logic                            e_restart;
-  logic         [      STEP_W-1:0] e_phase_high;
-  logic         [             3:0] e_phase_carry;
-  logic         [  CHIP_OFS_W-1:0] e_code_high;
-  logic         [             3:0] e_code_carry;
-  logic signed  [      STEP_W-1:0] e_cycles_step;
-  logic signed  [  CHIP_OFS_W-1:0] e_chip_ofs;
-  logic signed  [    CHIP_IDX_W:0] e_chip_in_ms;
-  logic signed  [  CHIP_IDX_W+1:0] e_chip_moved;
-  logic signed  [  CHIP_IDX_W+1:0] e_ms_moved;
-  nco_state_t                      e_next_state;
 
   // Stage F
   logic                            f_valid;
@@ -491,8 +403,8 @@ module kg_lane_nco
     b_loop_stale = b_valid && b_loop_apply && (b_loop_gen != b_next_gen);
     b_loop_take = b_valid && b_loop_apply && (b_loop_gen == b_next_gen);
 
-    b_loop_carr_factor = (CARR_RATE_W + 1)'(b_loop.carr_rate) - (CARR_RATE_W + 1)'(b_next_state.carr_rate);
-    b_loop_code_factor = $signed({1'b0, b_loop.code_rate}) -
+    late_fix.loop_carr_factor = (CARR_RATE_W + 1)'(b_loop.carr_rate) - (CARR_RATE_W + 1)'(b_next_state.carr_rate);
+    late_fix.loop_code_factor = $signed({1'b0, b_loop.code_rate}) -
         $signed({1'b0, b_next_state.code_rate});
 
     if (b_loop_take) begin
@@ -533,26 +445,13 @@ module kg_lane_nco
     c_sec_adjust   <= b_loop.sec_adjust;
   end
 
-  // Register the late factors
-  // Only the lateness is gated, so the control stays off the wide factor paths. A lateness of zero gives a
-  // zero correction.
-  always_ff @(posedge clk) begin
-    c_cmd_carr_factor  <= (CARR_RATE_W + 1)'(b_cmd.nco.carr_rate);
-    c_cmd_code_factor  <= $signed({1'b0, b_cmd.nco.code_rate});
-    c_loop_carr_factor <= b_loop_carr_factor;
-    c_loop_code_factor <= b_loop_code_factor;
-  end
-
-  // Give each factor half of each product a lateness copy, which keeps the load on each bit low
-  (* keep *)
-  always_ff @(posedge clk) begin
-    for (int copy = 0; copy < 2; copy++) begin
-      c_cmd_carr_lateness[copy]  <= (b_start && b_cmd_late) ? b_cmd_lateness : '0;
-      c_cmd_code_lateness[copy]  <= (b_start && b_cmd_late) ? b_cmd_lateness : '0;
-      c_loop_carr_lateness[copy] <= (b_loop_take && b_loop_late) ? b_loop_lateness : '0;
-      c_loop_code_lateness[copy] <= (b_loop_take && b_loop_late) ? b_loop_lateness : '0;
-    end
-  end
+  // Hand the late factors to the correction
+  assign late_fix.cmd_late = b_start && b_cmd_late;
+  assign late_fix.cmd_lateness = b_cmd_lateness;
+  assign late_fix.cmd_carr_factor = (CARR_RATE_W + 1)'(b_cmd.nco.carr_rate);
+  assign late_fix.cmd_code_factor = $signed({1'b0, b_cmd.nco.code_rate});
+  assign late_fix.loop_late = b_loop_take && b_loop_late;
+  assign late_fix.loop_lateness = b_loop_lateness;
 
   // Add the secondary adjustment modulo 1800
   assign c_sec_sum_wide = (SEC_IDX_W + 2)'(c_state.sec_idx) + (SEC_IDX_W + 2)'(c_sec_adjust);
@@ -586,107 +485,30 @@ module kg_lane_nco
     d_sub_dump <= c_sub_dump;
     d_status <= c_status;
     d_restart <= c_restart;
-    d_ms_base <= (CHIP_IDX_W'(c_state.ms_idx) << 10) - CHIP_IDX_W'(c_state.ms_idx);
   end
 
-  // Multiply each factor half by each lateness nibble
-  // The factor is split so that no product carries over its full width in this stage.
-  always_ff @(posedge clk) begin
-    for (int digit = 0; digit < 2; digit++) begin
-      d_cmd_carr_bottom[digit] <= bottom_product(
-          c_cmd_carr_factor[FACTOR_SPLIT-1:0], c_cmd_carr_lateness[0][4*digit+:4]
-      );
-      d_cmd_carr_top[digit] <= top_product(
-          c_cmd_carr_factor[FACTOR_W-1:FACTOR_SPLIT], c_cmd_carr_lateness[1][4*digit+:4]
-      );
-      d_cmd_code_bottom[digit] <= bottom_product(
-          c_cmd_code_factor[FACTOR_SPLIT-1:0], c_cmd_code_lateness[0][4*digit+:4]
-      );
-      d_cmd_code_top[digit] <= top_product(
-          c_cmd_code_factor[FACTOR_W-1:FACTOR_SPLIT], c_cmd_code_lateness[1][4*digit+:4]
-      );
-      d_loop_carr_bottom[digit] <= bottom_product(
-          c_loop_carr_factor[FACTOR_SPLIT-1:0], c_loop_carr_lateness[0][4*digit+:4]
-      );
-      d_loop_carr_top[digit] <= top_product(
-          c_loop_carr_factor[FACTOR_W-1:FACTOR_SPLIT], c_loop_carr_lateness[1][4*digit+:4]
-      );
-      d_loop_code_bottom[digit] <= bottom_product(
-          c_loop_code_factor[FACTOR_SPLIT-1:0], c_loop_code_lateness[0][4*digit+:4]
-      );
-      d_loop_code_top[digit] <= top_product(
-          c_loop_code_factor[FACTOR_W-1:FACTOR_SPLIT], c_loop_code_lateness[1][4*digit+:4]
-      );
-    end
-  end
+  // Hand the state to the correction
+  assign late_fix.ms_idx = c_state.ms_idx;
+  assign late_fix.state  = d_state;
 
-  // Gather the phases and the products at their weights
-  always_comb begin
-    d_phase_terms[0] = SUM_W'(d_state.carr_phase);
-    d_code_terms[0]  = SUM_W'(d_state.code_frac);
-    for (int digit = 0; digit < 2; digit++) begin
-      d_phase_terms[1+digit] = bottom_term(d_cmd_carr_bottom[digit], digit);
-      d_phase_terms[3+digit] = top_term(d_cmd_carr_top[digit], digit);
-      d_phase_terms[5+digit] = bottom_term(d_loop_carr_bottom[digit], digit);
-      d_phase_terms[7+digit] = top_term(d_loop_carr_top[digit], digit);
-      d_code_terms[1+digit]  = bottom_term(d_cmd_code_bottom[digit], digit);
-      d_code_terms[3+digit]  = top_term(d_cmd_code_top[digit], digit);
-      d_code_terms[5+digit]  = bottom_term(d_loop_code_bottom[digit], digit);
-      d_code_terms[7+digit]  = top_term(d_loop_code_top[digit], digit);
-    end
-  end
-
+  // Carry the channel past the correction
   always_ff @(posedge clk) begin
     if (!rst_n) e_valid <= 1'b0;
     else e_valid <= d_valid;
   end
 
   always_ff @(posedge clk) begin
-    e_slot                              <= d_slot;
-    e_sample_n                          <= d_sample_n;
-    e_sample                            <= d_sample;
-    e_state                             <= d_state;
-    {e_phase_carry, e_state.carr_phase} <= low_sum(d_phase_terms);
-    e_phase_high                        <= high_sum(d_phase_terms);
-    {e_code_carry, e_state.code_frac}   <= low_sum(d_code_terms);
-    e_code_high                         <= high_sum(d_code_terms);
-    e_chip_in_ms                        <= $signed({1'b0, d_state.chip_idx - d_ms_base});
-    e_active                            <= d_active;
-    e_gen                               <= d_gen;
-    e_antenna                           <= d_antenna;
-    e_code_spacing                      <= d_code_spacing;
-    e_subc_spacing                      <= d_subc_spacing;
-    e_sub_dump                          <= d_sub_dump;
-    e_status                            <= d_status;
-    e_restart                           <= d_restart;
-  end
-
-  // Carry the phase sums into the whole cycles and chips
-  // The sums are split at the phase a stage earlier, so no carry runs the full 44 bits in one cycle.
-  assign e_cycles_step = e_phase_high + STEP_W'(e_phase_carry);
-  assign e_chip_ofs    = e_code_high + CHIP_OFS_W'(e_code_carry);
-
-  // Move the chip index by the whole chips of the correction
-  assign e_chip_moved = $signed({2'b00, e_state.chip_idx}) + (CHIP_IDX_W + 2)'(e_chip_ofs);
-  assign e_ms_moved   = (CHIP_IDX_W + 2)'(e_chip_in_ms) + (CHIP_IDX_W + 2)'(e_chip_ofs);
-
-  always_comb begin
-    e_next_state = e_state;
-    e_next_state.carr_cycles = e_state.carr_cycles + CARR_CYCLES_W'(e_cycles_step);
-    if (e_chip_moved < 0) begin
-      e_next_state.chip_idx = CHIP_IDX_W'(e_chip_moved + (CHIP_IDX_W + 2)'(PRIMARY_LEN));
-      e_next_state.sec_idx  = (e_state.sec_idx == '0) ? LAST_SEC : e_state.sec_idx - 1'b1;
-    end else if (e_chip_moved >= (CHIP_IDX_W + 2)'(PRIMARY_LEN)) begin
-      e_next_state.chip_idx = CHIP_IDX_W'(e_chip_moved - (CHIP_IDX_W + 2)'(PRIMARY_LEN));
-      e_next_state.sec_idx  = (e_state.sec_idx == LAST_SEC) ? '0 : e_state.sec_idx + 1'b1;
-    end else begin
-      e_next_state.chip_idx = CHIP_IDX_W'(e_chip_moved);
-    end
-    if (e_ms_moved < 0) begin
-      e_next_state.ms_idx = (e_state.ms_idx == '0) ? MS_IDX_W'(MS_PER_CODE - 1) : e_state.ms_idx - 1'b1;
-    end else if (e_ms_moved >= (CHIP_IDX_W + 2)'(CHIPS_PER_MS)) begin
-      e_next_state.ms_idx = (e_state.ms_idx == MS_IDX_W'(MS_PER_CODE - 1)) ? '0 : e_state.ms_idx + 1'b1;
-    end
+    e_slot         <= d_slot;
+    e_sample_n     <= d_sample_n;
+    e_sample       <= d_sample;
+    e_active       <= d_active;
+    e_gen          <= d_gen;
+    e_antenna      <= d_antenna;
+    e_code_spacing <= d_code_spacing;
+    e_subc_spacing <= d_subc_spacing;
+    e_sub_dump     <= d_sub_dump;
+    e_status       <= d_status;
+    e_restart      <= d_restart;
   end
 
   always_ff @(posedge clk) begin
@@ -698,7 +520,7 @@ module kg_lane_nco
     f_slot         <= e_slot;
     f_sample_n     <= e_sample_n;
     f_sample       <= e_sample;
-    f_state        <= e_next_state;
+    f_state        <= late_fix.fixed_state;
     f_active       <= e_active;
     f_gen          <= e_gen;
     f_antenna      <= e_antenna;
