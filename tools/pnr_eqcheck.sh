@@ -61,11 +61,12 @@ cut_units() {
 
 # Synthesize the design again with the job's boxed units as black boxes, and keep its stages as the
 # job's hints. The checker leaves out a stage in which a box of the job has no partner, so the
-# stages of the whole design, which hold every unit, give no hint to a job with boxes.
+# stages of the whole design, which hold every unit, give no hint to a job with boxes. Only the
+# stages are written, as nothing reads this netlist.
 hint_stages() {
   local name=$1 kept=$2 boxes=$3
   echo "equivalence: $name: writing the stages with the other units as boxes"
-  if ! SYNTH_KEEP_UNITS="$kept" SYNTH_BLACKBOXES="$boxes" /usr/bin/time -f "%e s wall, %U s user, %M KB peak" \
+  if ! SYNTH_OUTPUTS=stages SYNTH_KEEP_UNITS="$kept" SYNTH_BLACKBOXES="$boxes" /usr/bin/time -f "%e s wall, %U s user, %M KB peak" \
       -o "$dir/time_hint_$name.txt" gatesyn "$synth_script" "$top" "$file_list" "$dir/in/constraints.sdc" \
       "$dir/hint_$name" 1 > "$dir/hint_$name.log" 2>&1; then
     tail -n 20 "$dir/hint_$name.log"
@@ -73,7 +74,6 @@ hint_stages() {
     return 1
   fi
   echo "equivalence: $name: stages written in $(tail -n 1 "$dir/time_hint_$name.txt")"
-  rm -f "$dir/hint_$name/$top.v"
   mv "$dir/hint_$name/stages" "$dir/in/stages_$name"
 }
 

@@ -62,9 +62,26 @@ if {[info exists ::env(SYNTH_KEEP_UNITS)] && $::env(SYNTH_KEEP_UNITS) ne ""} {
 }
 link_design $top
 read_sdc $sdc
-synthesize -stages $out_dir/stages
 
-write_netlist $out_dir/$top.v
+# Write the netlist, the inner stages for an equivalence proof, or both
+set outputs {netlist stages}
+if {[info exists ::env(SYNTH_OUTPUTS)]} {
+  set outputs $::env(SYNTH_OUTPUTS)
+}
+foreach output $outputs {
+  if {[lsearch -exact {netlist stages} $output] < 0} {
+    error "unknown output $output in SYNTH_OUTPUTS"
+  }
+}
+if {[lsearch -exact $outputs stages] >= 0} {
+  synthesize -stages $out_dir/stages
+} else {
+  synthesize
+}
+if {[lsearch -exact $outputs netlist] >= 0} {
+  file mkdir $out_dir
+  write_netlist $out_dir/$top.v
+}
 
 # Reports, each under a marked heading for the report reader
 foreach {heading command} {
