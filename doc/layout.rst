@@ -50,8 +50,8 @@ Steps
 cannot run. Every output goes to ``build/pnr``.
 
 #. Synthesis of the reduced build at the slow corner with ``syn/kg_b1c_survey.sdc``, as in
-   ``make synth``, with the units above kept in place under their own names and ports. The netlist
-   is ``build/pnr/synth/kg_b1c_survey.v``.
+   ``make synth``, with the units above kept in place under their own names and ports. It writes
+   the netlist ``build/pnr/synth/kg_b1c_survey.v`` and no stages for the proof.
 #. Floorplan, macro placement, placement, clock tree, global and detailed routing, and the final
    report, by the stock OpenROAD-flow-scripts for ``asap7`` with ``pnr/config.mk``. The flow reads
    the netlist with its hierarchy (``OPENROAD_HIERARCHICAL``), and the router keeps the ports of the
@@ -85,9 +85,10 @@ netlist is not proved in one job.
 For each job the reference is written from the RTL with the boxed units as black boxes, and the
 candidate is a copy of the routed netlist without those modules. Each job is guided by the stages
 of a synthesis of its own, run with the constraints of the first step, in which the boxed units are
-black boxes and the proved unit is kept in place. The checker takes a stage as a hint only where
-every box of the job has a partner in it, so the stages of the first step, which hold all ten
-units, guide no job. The hints steer the search for related registers and are not believed, so
+black boxes and the proved unit is kept in place. That synthesis writes only the stages, not a
+netlist. The checker takes a stage as a hint only where every box of the job has a partner in it.
+Stages of the first step would hold all ten units and guide no job, so the first step writes none.
+The hints steer the search for related registers and are not believed, so
 they change how long a job takes but not what it proves.
 
 The jobs run side by side on one thread each, the top first and then the units in the order of

@@ -25,9 +25,10 @@ if [ ! -x "${ROUTER_EXE:-}" ]; then
 fi
 
 # Synthesize the reduced build at the slow corner
+# Only the netlist is written, because each proof job takes its hints from a synthesis of its own.
 mkdir -p "$out/synth"
 step "synthesis of $top from rtl/kg_b1c_pnr.f, log in $out/synth/synth.log"
-if ! SYNTH_KEEP_UNITS="$(echo $units)" timed "$out/synth/time.txt" $SYNTH_RUN $top rtl/kg_b1c_pnr.f syn/kg_b1c_survey.sdc \
+if ! SYNTH_OUTPUTS=netlist SYNTH_KEEP_UNITS="$(echo $units)" timed "$out/synth/time.txt" $SYNTH_RUN $top rtl/kg_b1c_pnr.f syn/kg_b1c_survey.sdc \
     "$out/synth" "$cores" > "$out/synth/synth.log" 2>&1; then
   tail -n 30 "$out/synth/synth.log"
   step "FAIL synthesis"
