@@ -310,9 +310,24 @@ Tests
      - Eight jobs fill the queue while the engine is disabled, a ninth push is refused with the count,
        the status bit and the interrupt, and the eight are answered in order once it is enabled
    * - ``top_reacq`` (long)
-     - Four locked channels lose lock together with reacquisition set, and each one is searched and
-       then restarted or released, with none left pending. Each restart must start within a quarter
-       chip and 62.5 Hz of the generator at its start sample, which the measurements give
+     - Four locked channels lose lock within one code period with reacquisition set, no retries, 1
+       coarse bin and 1 snapshot. Every channel must be searched once and restarted, so a failed
+       search, a release or a channel left pending fails the test, and each restart must start
+       within a quarter chip and 62.5 Hz of the generator at its start sample, which the
+       measurements give, and lock again within 300 ms. Each search's window is checked against the
+       choice rules of the channel manager's specification, with the previous search's window as the
+       frozen one and E taken from the record that declared the loss, whose sample must be a code
+       epoch of the generator within a quarter chip. A channel lost before the frozen window's n0
+       must search exactly that window. Any other search must use a new window that starts after the
+       frozen one ends, whose newest sample lies between the two polls of ``ACQ_STATUS.BANK_FROZEN``
+       that saw its freeze, and that is frozen no later than 80 N + 2 passes after the previous
+       freeze or one pass after the loss, whichever is later, plus the other channels' searches.
+       Every peak of every result must lie in the three blocks around the block of the generator's
+       code phase at the result's n0 (or around a neighbour when that phase is within two chips of a
+       block edge), and in the searched coarse bin around the generator's Doppler at the loss.
+       ``ACQ_PASSES`` must count 3 passes per search, one freeze must be seen per new window, and
+       every channel lost before a searched window must be searched on it. The results' tag, antenna
+       and generation and the generation of each ``STARTED`` event are checked too
    * - ``top_reacq_stop`` (long)
      - Two locked channels lose lock while a host search holds the engine. A STOP clears the waiting
        request and that channel is never searched, a RELEASE during the other channel's search
