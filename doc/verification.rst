@@ -1899,13 +1899,14 @@ rate is simulated core cycles per second of wall time and of processor time.
      - 19,100 and 19,200
    * - ``top_lock``
      - lite
-     - d31505d
-     - stopped unfinished at 105 ms for lack of time, with no failed check in 160 tracking and 210
-       measurement records and 7 symbols. The channels locked at 104 and 49 ms (samples 1,703,891
-       and 806,406), as on aa13537, and channel 0 had not yet closed its six symbols
-     - 34.4 M
-     - 1,649 s, 1,648 s
-     - 20,900 and 20,900
+     - 200e48c
+     - pass, 531 checks, to its end at 155 ms on one thread. The channels locked at 104 and 49 ms
+       (samples 1,703,891 and 806,406), as on aa13537, and 170 tracking and 310 measurement records
+       and 17 symbols were checked. The tree has the design RTL of d31505d and the later bound
+       checkers. An earlier run on d31505d was stopped at 105 ms with no failed check
+     - 50.8 M
+     - 2,716 s, 2,641 s
+     - 18,700 and 19,200
    * - ``top_lock``
      - lite
      - aa13537
