@@ -17,6 +17,7 @@ package kg_build_pkg;
   localparam int DECIMATION = 4;
   localparam bit HAS_TIMING_PORTS = 1'b1;
   localparam int NUM_HYPOTHESES = 1024;
+  localparam int NOTCH_LATENCY = 6;
   localparam int DEFAULT_APPLY_DELAY = 96;
 
 endpackage

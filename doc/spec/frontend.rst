@@ -6,9 +6,9 @@ each antenna on that antenna's own sample clock and delivers them to the core
 clock domain as one sample slot per receiver sample. It contains one
 ``kg_frontend`` per antenna and the slot timer. Each ``kg_frontend`` holds an
 asynchronous FIFO (``kg_async_fifo``) from the sample clock into the core
-clock, followed in core order by the lite fs/4 mix, DC removal, AGC
-statistics with the gain loop, pulse blanking and the decimator for
-acquisition. The slot timer paces the slots from antenna 0, pops every
+clock, followed in core order by DC removal, the lite fs/4 mix, AGC
+statistics with the gain loop, pulse blanking, the adaptive notch filters
+with their requantizer, and the decimator for acquisition. The slot timer paces the slots from antenna 0, pops every
 antenna once per slot, counts the receiver sample number ``n`` and pairs
 antenna 1 with antenna 0.
 
@@ -32,6 +32,9 @@ Port                      Direction    Meaning
 ``decim``                 source       Decimated stream (``kg_decim_if``)
 ``fe_cfg[a]``             in           Configuration per antenna (``fe_cfg_t``)
 ``fe_status[a]``          out          Status per antenna (``fe_status_t``)
+``notch_cfg[a]``          in           Notch settings per antenna (``notch_cfg_t``)
+``notch_status[a]``       out          Notch status per antenna (``notch_status_t``)
+``notch``                 source       Notch events (``kg_notch_if``)
 ``time_status``           out          Sample time (``time_status_t``)
 ``sample_error_event``    out          One-cycle pulse per overflow or underrun
 ``realign_event``         out          One-cycle pulse per realignment
@@ -122,6 +125,8 @@ Signal              Behaviour
 ``cycle``           0 in the ``slot_start`` cycle, then +1 per core cycle,
                     saturating at 31. It reads 31 after a core reset until
                     the first slot.
+``notch_flag[a]``   Notch flag of antenna ``a`` for the slot's sample, stable
+                    like ``sample_n``
 ``raw.valid``       Pulses in the ``slot_start`` cycle, with the FIFO output
                     codes of every antenna and ``raw.sample_n`` = ``n``
 ``decim.valid``     Pulses 2 cycles after the ``slot_start`` of every slot
@@ -129,8 +134,10 @@ Signal              Behaviour
                     ``decim.sample_n`` = that ``n``
 ==================  =========================================================
 
-The processed sample of a slot enters the slot bus 5 core cycles after the
-slot timer pops it from the FIFO. After a core reset ``slot.sample_n`` reads
+The processed sample of a slot enters the slot bus ``5 + NOTCH_LATENCY`` core
+cycles after the slot timer pops it from the FIFO, which is 9 cycles in survey
+and 11 in lite. The raw tap code, ``n`` and the decimator phase travel with the
+sample, so the relations in the table hold unchanged. After a core reset ``slot.sample_n`` reads
 0 and ``slot.sample`` reads zero until the first slot.
 
 ``time_status.sample_n`` equals ``slot.sample_n``. ``time_status.running``
@@ -251,21 +258,12 @@ Processing chain
 Each slot's sample passes through the stages below in order. All arithmetic
 is integer, and ``>>>`` is an arithmetic shift right (floor).
 
-Decode and mix
-~~~~~~~~~~~~~~
+Decode
+~~~~~~
 
 The survey build decodes each rail to ``x = 2c + 1``. The lite build decodes
-the value ``v`` and mixes it to complex baseband with the phase ``m = n mod
-4`` of the slot:
-
-=====  ==============
-``m``  ``(I, Q)``
-=====  ==============
-0      ``(v, 0)``
-1      ``(0, -v)``
-2      ``(-v, 0)``
-3      ``(0, v)``
-=====  ==============
+the real value ``v`` onto the I rail, with the Q rail zero, and mixes it only
+after DC removal, so that the DC removal takes out the ADC's offset.
 
 DC removal
 ~~~~~~~~~~
@@ -279,7 +277,23 @@ present sample with input ``x``, the output and the next estimate are::
 where ``sat31`` clips to -31..+31. The output uses the estimate from earlier
 samples only. While ``dc_enable`` is 0, ``y = x`` and ``d`` is cleared to 0.
 A core reset clears ``d``. ``fe_status.dc_i`` and ``dc_q`` are ``d >>> 8``,
-in units of 1/256 level.
+in units of 1/256 level. In the lite build the estimate runs on the real
+value, and ``dc_q`` reads 0.
+
+Mix
+~~~
+
+The lite build mixes the DC-removed real value ``v`` (the I rail) to complex
+baseband with the phase ``m = n mod 4`` of the slot:
+
+=====  ==============
+``m``  ``(I, Q)``
+=====  ==============
+0      ``(v, 0)``
+1      ``(0, -v)``
+2      ``(-v, 0)``
+3      ``(0, v)``
+=====  ==============
 
 AGC
 ~~~
@@ -317,8 +331,8 @@ Pulse blanking
 
 When ``blank_enable`` is 1, a present sample with ``|I| > blank_threshold`` or
 ``|Q| > blank_threshold`` is replaced by zero on both rails and counted in
-``blank_count``. The blanker output is the slot sample and the decimator
-input. Each antenna has its own enable, threshold and count.
+``blank_count``. The blanker output goes through the notch to the slot sample
+and the decimator input. Each antenna has its own enable, threshold and count.
 
 You can change ``blank_enable`` and ``blank_threshold`` while samples flow.
 The blanker copies both fields from ``fe_cfg[a]`` in the cycle of every
@@ -327,12 +341,22 @@ values in force in the ``slot_start`` cycle of sample n decide samples n + 1
 and later, and a change never splits a sample or its count. Before the first
 ``slot_start`` after a core reset the blanker follows the register directly.
 
+Adaptive notch
+~~~~~~~~~~~~~~
+
+The blanker output passes through the antenna's notch cascade and its
+requantizer, which the document *Adaptive notch filters* describes. While no
+unit of the antenna notches, which includes every unit in mode off (the reset
+default), the notch passes the blanker's sample bit for bit and only adds
+``NOTCH_LATENCY`` cycles. A blanked sample and a zero sample of an unpaired or
+underrun antenna 1 enter the notch as held samples.
+
 Decimator
 ~~~~~~~~~
 
 The decimator is a real-coefficient polyphase FIR applied to each rail, with
 ``N = 6 * DECIMATION`` taps ``h[0..N-1]``. At every slot with ``n mod
-DECIMATION = DECIMATION - 1`` it produces, from the blanker outputs ``b``::
+DECIMATION = DECIMATION - 1`` it produces, from the notch outputs ``b``::
 
     y(n) = sum over t = 0..N-1 of h[t] * b(n - t)
 

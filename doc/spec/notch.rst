@@ -84,15 +84,22 @@ not the unit notches, so a unit that starts to notch has its resonance ready.
 A rail that ``clip_xf`` limits sets the unit's ``xf_limit`` status bit, which
 stays set until a core reset. Each sample with a rail that ``sat_y`` limits
 while the unit notches adds one to the unit's ``clip_count``. In the lite
-build both sections of a pair count into the pair's status.
+build a sample in which either section of a pair limits adds one to the
+pair's ``clip_count``, and a ``clip_xf`` limit in either section sets the
+pair's ``xf_limit``.
 
 Adaptation
 ~~~~~~~~~~
 
 A unit adapts in the modes auto and forced. The second unit of an antenna in
 auto adapts only while the first unit notches, because it would otherwise
-settle on the same interferer as the first. In forced it always adapts. The
-second section of a lite pair never adapts.
+settle on the same interferer as the first. For every sample that the first
+unit does not notch, the second unit in auto acts exactly as in mode off (its
+AR state, power estimate, pending update, engaged state and run count cleared,
+its zero at the rest value), so it never stays engaged on a frozen zero. When the first unit lets go of an interferer while another
+remains, the first unit settles on the one that remains and the second starts
+again from rest. In forced the second unit always adapts. The second section
+of a lite pair never adapts.
 
 For a live sample ``k`` of an adapting section, the update and the power
 estimate are::
@@ -117,7 +124,8 @@ to ``z0`` after sample ``k + 1`` has used ``z0``, so it first acts on sample
 
 1. ``p``, ``xf[k]`` and ``y[k]`` are formed with the current ``z``.
 2. A ``D`` pending from the sample before is added, through the bound below,
-   and the pending ``D`` is cleared.
+   if the sample's mode is auto or forced, and the pending ``D`` is cleared.
+   In fixed and off the pending ``D`` is dropped.
 3. A live sample of an adapting section sets a new pending ``D`` and updates
    ``P``. A held sample does neither, so adaptation is frozen across it.
 
@@ -126,6 +134,17 @@ exactly in 25 bits per rail, and with ``w = v >>> 8`` the section takes ``z0 =
 v`` only if ``w.i^2 + w.q^2 <= 2^28``. Otherwise ``z0`` keeps its value. The
 pole radius ``ka |z|`` is then below one, and the section is stable for every
 input and setting.
+
+In the lite build the first section of a pair also takes ``z0 = v`` only if
+``v.i >= 2^21`` (the real part at least 0.5), and its rest value is ``z0 =
+2^21`` (0.5) instead of zero. A real interferer at IF + d gives equal tones at
+``+d`` and at ``fs/2 - d``, whose lag-one correlation points at the midpoint
+``+fs/4`` between them. A zero that starts at zero follows it there and never
+reaches either tone. Kept in the half-plane of real part 0.5 and above, the
+zero can only settle on the tone at ``+d``, so the pair removes a real
+interferer with ``|d| < fs/6`` (2.73 MHz), which holds the BOC(1,1) main lobe.
+The *adaptation region* is ``|z0| <= 1`` in survey, and ``|z0| <= 1`` with a
+real part of at least 0.5 for the first section of a lite pair.
 
 Engage and disengage
 ~~~~~~~~~~~~~~~~~~~~
@@ -142,8 +161,9 @@ of 2^-16, 0 .. 65,536) for the ``z`` of each sample, live or held:
 * when the run count reaches ``max(hold, 1)``, the state changes and the run
   count is cleared.
 
-The new state applies from the next sample. The engaged state and the run
-count are cleared in every mode other than auto.
+The new state applies from the next sample. The mode, thresholds and hold
+that apply to a sample decide its step. The engaged state and the run count
+are cleared by every sample in a mode other than auto.
 
 Modes
 ~~~~~
@@ -151,8 +171,9 @@ Modes
 ==========  =====  =========================================================
 Mode        Code   Behaviour
 ==========  =====  =========================================================
-off         0      No notch. ``z0``, ``xf``, ``P``, the pending ``D``, the
-                   engaged state and the run count are cleared.
+off         0      No notch. ``xf``, ``P``, the pending ``D``, the engaged
+                   state and the run count are cleared, and ``z0`` takes its
+                   rest value (zero, or 0.5 in a lite pair).
 auto        1      Adapts, and notches while engaged
 forced      2      Adapts, and always notches
 fixed       3      ``z0`` is the host's ``fixed_z`` (``z0 = fixed_z << 8``),
@@ -161,7 +182,8 @@ fixed       3      ``z0`` is the host's ``fixed_z`` (``z0 = fixed_z << 8``),
 ==========  =====  =========================================================
 
 A unit *notches* in forced and fixed, and in auto while engaged. A change from
-fixed to auto or forced starts the adaptation from the host's zero. In the
+fixed to auto or forced starts the adaptation from the host's zero when it lies
+in the adaptation region, and from the rest value otherwise. In the
 lite build the second section of a pair uses ``-conj(z)``, that is ``(-z.i,
 z.q)``, of the first section's ``z`` of the same sample, and its ``a``, mode
 and notching are the pair's.
@@ -170,7 +192,10 @@ Settings are taken at a slot start, as the blanker's are. Every field of
 ``notch_cfg[a]`` is copied in the ``slot_start`` cycle and applies from the
 next sample on, so you can change any setting while samples flow. Before the
 first ``slot_start`` after a core reset the notch follows the register
-directly. A change of ``a`` keeps the AR state.
+directly, except that ``fixed_z`` is checked against the unit circle and
+applied together one core cycle later. A ``fixed_z`` written in the two cycles
+before the first sample after a core reset can therefore miss that sample. A
+change of ``a`` keeps the AR state.
 
 Requantizer
 -----------
@@ -224,7 +249,7 @@ after the slot timer pops it.
 ============================  ========  ======
 Quantity                      survey    lite
 ============================  ========  ======
-``NOTCH_LATENCY`` (cycles)    TBD       TBD
+``NOTCH_LATENCY`` (cycles)    4         6
 ============================  ========  ======
 
 Record flag and events
@@ -240,12 +265,21 @@ bias.
 
 Each change of a unit's notching raises an event with the first sample in the
 new state. Events pass through a queue in the front end, of one entry per unit
-and antenna, into the channel manager's event queue, and each one sets
-``IRQ_STATUS.NOTCH``. The event shows ``KIND`` 5 (``NOTCH``), the unit in
-``CHANNEL`` bit 0, the antenna in ``CHANNEL`` bit 1, the new state in ``GEN``
-bit 0 (1 when the unit starts to notch) and the sample in ``EVENT_N0``. An
-event that finds the front end's queue full is dropped and counted in
-``MGR_EVENTS.DROP_COUNT``. A core reset clears the notch without events.
+and antenna, into the channel manager's event queue. The manager holds one
+notch event at a time and enters it into its queue after any loss, decision or
+result event held in the same cycle (Channel manager, Events). The event shows
+``KIND`` 5 (``NOTCH``), the unit in ``CHANNEL`` bit 0, the antenna in
+``CHANNEL`` bit 1, the new state in ``GEN`` bit 0 (1 when the unit starts to
+notch) and the sample in ``EVENT_N0_LO`` and ``EVENT_N0_HI``. Every other bit of
+the event window reads zero.
+
+Each notch event that enters the manager's queue sets ``IRQ_STATUS.NOTCH`` in
+the cycle after it enters, the same cycle in which it sets
+``IRQ_STATUS.MGR_EVENT``. An event that finds the front end's queue full, or
+the manager's queue full, is dropped and counted in ``MGR_EVENTS.DROP_COUNT``,
+and it sets neither bit. A core reset puts every unit in the state of mode off,
+with its zero at the rest value (0.5 for a lite pair) from the first cycle
+after the reset, and raises no event.
 
 Settings and status
 -------------------
@@ -258,7 +292,8 @@ Field                  Bits    Default                 Meaning
 ``step_shift``         4       10                      Step shift, at least
                                                        ``a`` in effect
 ``on_threshold``       16      32,768 (0.5)            Engage above, 2^-16
-``off_threshold``      16      16,384 (0.25)           Disengage below, 2^-16
+``off_threshold``      16      16,384 (0.25) survey,   Disengage below, 2^-16
+                               24,576 (0.375) lite
 ``hold``               16      2,048                   Samples of a run
 ``fixed_z``            2x16    0                       Zero in fixed mode, 2^-14
 ``settle``             32      3 s of samples          Flag hold after the last
@@ -286,12 +321,136 @@ Status              Bits    Meaning
 ``flag``            1       Notch flag of the current slot (per antenna)
 ==================  ======  ===================================================
 
-Counts saturate and are cleared by a core reset only.
+Counts saturate and are cleared by a core reset only. Each field shows the
+sample of a slot in that slot's ``slot_start`` cycle, and can change in any
+later cycle of the slot. ``z`` reads the rest value for a sample in off, and
+zero for a sample in fixed whose ``fixed_z`` is taken as zero. The front end
+takes the notch changes of a sample in its ``slot_start`` cycle and queues
+them in the next cycles, antenna 0 before antenna 1 and unit 0 before unit 1.
+``drop`` of the event path pulses for one cycle for each change that finds the
+front end's queue full.
+
+Each antenna has a ``NOTCH`` register block at 0x0180 + a x 0x40, which holds
+the fields above (Register file, Register tables). Antenna 1 reads zero in the
+lite build.
+
+=========================  =================================================
+Register                   Fields
+=========================  =================================================
+``NOTCH_SETTLE``           ``settle``
+``NOTCH_GAIN_CTRL``        ``level``, ``gain_override``, ``gain_value``
+``NOTCH_STATUS``           ``flag``, ``gain``, ``clip_count`` of the antenna
+``NOTCH_U<u>_CTRL``        ``mode``, ``a``, ``step_shift``, ``hold``
+``NOTCH_U<u>_THRESHOLDS``  ``on_threshold``, ``off_threshold``
+``NOTCH_U<u>_FIXED_Z``     ``fixed_z``
+``NOTCH_U<u>_STATUS``      ``notching``, ``xf_limit``, ``engage_count``
+``NOTCH_U<u>_CLIP``        ``clip_count`` of the unit
+``NOTCH_U<u>_Z``           ``z``
+=========================  =================================================
 
 Performance with the default settings
 -------------------------------------
 
 The figures below come from the floating-point model of the quantizer, AGC and
-notch (``make notch-model``).
+notch (``make notch-model``). The model runs the section, the engage rule and
+the requantizer as above in floating point, with white noise in the sample
+band and the AGC settled on the total input from the onset of a CW.
 
-TBD
+Engage time is measured from the onset of a CW to the first notched sample,
+over eight seeds per point. The requirement is at most 1 ms for J/N of 10 dB
+and above.
+
+======  =========  ================  ==================  =====================
+Build   J/N (dB)   Offset (MHz)      Engage, worst (ms)  Frequency error,
+                                                         mean / RMS (Hz)
+======  =========  ================  ==================  =====================
+survey  10         +0.3, +0.7, +1.0  0.074               -15 .. 0 / 266 .. 275
+survey  20         +0.3, +0.7, +1.0  0.073               +3 .. +6 / 64
+survey  30         +0.3, +0.7, +1.0  0.073               +7 .. +12 / 37 .. 40
+lite    10 .. 30   +0.3, -0.7, +1.0  never               not settled
+======  =========  ================  ==================  =====================
+
+In the lite build the pair does not engage on a real CW with the rule above.
+The leader sees the tone at ``d`` and its image at ``fs/2 - d`` with equal
+power, and from ``z0`` = 0 its update follows the lag-one correlation of its
+input, which points at +fs/4, midway between the two. ``z0`` settles there
+with ``|z0|`` of 0.1 to 0.4, so ``m`` never passes the on-threshold. With the
+leader's zero kept at ``Re(z0) >= 0.5`` (cleared to 0.5 instead of 0, and an
+update refused below that), the model engages on the tone in every run and
+never on the image:
+
+======  =========  ======================  ==================  ================
+Build   J/N (dB)   Offset (MHz)            Engage, worst (ms)  Frequency error,
+                                                               mean / RMS (Hz)
+======  =========  ======================  ==================  ================
+lite    10         +0.3, -0.7, +1.0, +2.0  0.197               -93 .. +315 /
+                                                               157 .. 354
+lite    20         +0.3, -0.7, +1.0, +2.0  0.185               -98 .. +357 /
+                                                               104 .. 371
+lite    30         +0.3, -0.7, +1.0, +2.0  0.190               -89 .. +346 /
+                                                               81 .. 352
+======  =========  ======================  ==================  ================
+
+In noise alone no unit engaged in four runs of 100 ms per build. The largest
+``|z|^2`` seen was 0.27 in survey and 0.34 in lite (0.39 with the lite leader
+kept at ``Re(z0) >= 0.5``), against the on-threshold of 0.5.
+
+A linear sweep at J/N 30 dB (survey, forced) raises the notch output power by
+0.2 dB at 200 kHz/ms, 1.3 dB at 500 kHz/ms and 3.8 dB at 1,000 kHz/ms over
+the static case. The sweep limit of the defaults is therefore 500 kHz/ms, taken
+as the largest rate that keeps the output power within 3 dB of the static case.
+The output is limited by the quantizer's products of the CW, which the notch
+does not remove, so the limit says how fast the zero follows the tone.
+
+A notch fixed on the unit circle at an offset from the carrier biases a
+BOC(1,1) pilot tracked with the default code and subcarrier spacings of 32. The
+tables give the code bias in metres (positive is a longer range) and the
+carrier bias in degrees, as code / carrier. A negative offset gives the same
+code bias and the opposite carrier bias.
+
+===  ============  ============  ============  ============  ============
+a    0.1 MHz       0.3 MHz       0.5 MHz       1.0 MHz       2.0 MHz
+===  ============  ============  ============  ============  ============
+3    -16.9 / +1.1  -18.1 / +2.5  -21.4 / +1.1  +5.8 / -33.1  +11.1 / -26.2
+4    -12.2 / +1.9  -12.5 / +4.8  -14.2 / +5.0  -4.7 / -14.2  +8.7 / -13.0
+5    -7.1 / +1.7   -7.3 / +4.3   -8.5 / +4.3   -5.7 / -8.1   +5.6 / -6.3
+6    -3.7 / +1.2   -3.9 / +2.9   -4.8 / +2.7   -4.1 / -4.5   +3.1 / -3.1
+7    -1.9 / +0.7   -2.0 / +1.7   -2.6 / +1.5   -2.6 / -2.3   +1.6 / -1.5
+8    -0.9 / +0.4   -1.0 / +0.9   -1.3 / +0.8   -1.4 / -1.2   +0.8 / -0.7
+===  ============  ============  ============  ============  ============
+
+The table above is the survey build. The lite notch is narrower by the ratio of
+the sample rates, so its bias is smaller:
+
+===  ============  ============  ============  ============  ============
+a    0.1 MHz       0.3 MHz       0.5 MHz       1.0 MHz       2.0 MHz
+===  ============  ============  ============  ============  ============
+3    -10.5 / +1.9  -10.7 / +5.0  -12.3 / +5.3  -5.6 / -12.0  +8.0 / -10.2
+4    -5.7 / +1.6   -5.9 / +4.0   -7.1 / +3.9   -5.4 / -6.7   +4.9 / -4.9
+5    -3.0 / +1.1   -3.1 / +2.5   -3.9 / +2.3   -3.7 / -3.6   +2.6 / -2.4
+6    -1.5 / +0.6   -1.6 / +1.4   -2.1 / +1.2   -2.2 / -1.9   +1.3 / -1.2
+7    -0.8 / +0.3   -0.8 / +0.7   -1.1 / +0.7   -1.2 / -0.9   +0.7 / -0.6
+8    -0.4 / +0.2   -0.4 / +0.4   -0.5 / +0.4   -0.6 / -0.5   +0.3 / -0.3
+===  ============  ============  ============  ============  ============
+
+The post-correlation C/N0 loss of a 45 dB-Hz signal is taken against the same
+front end without interference, from the prompt of the lane's PLL tap (QMBOC
+in survey, pilot in lite) after 2 ms for the notch to settle. The model writes
+the table to ``dv/tests/cases/notch_cn0.txt`` for the top-level tests. The
+lite auto column is with the leader kept at ``Re(z0) >= 0.5``. With the rule as
+written above the lite units never notch, and the loss equals that with the
+notch off.
+
+======  ====================================================  ========  ========
+Build   Case                                                  Off (dB)  Auto (dB)
+======  ====================================================  ========  ========
+survey  CW at +0.5 MHz, J/N 10 dB                             21.5      0.9
+survey  CW at +0.5 MHz, J/N 20 dB                             31.1      3.2
+survey  CW at +0.5 MHz, J/N 30 dB                             39.6      8.1
+survey  CWs at +0.3 MHz (20 dB) and -1.2 MHz (25 dB)          35.2      8.2
+survey  CW at +0.7 MHz (20 dB), 1 us pulses at 10 % blanked   32.5      9.2
+survey  CW at 20 dB swept over +-1 MHz at 100 kHz/ms          28.5      4.0
+lite    Real CW at IF + 0.5 MHz, J/N 10 dB                    14.4      2.9
+lite    Real CWs at IF + 0.4 MHz (15 dB) and IF - 1.1 MHz     25.7      11.2
+        (20 dB), ADC offset of 0.3 noise RMS
+======  ====================================================  ========  ========

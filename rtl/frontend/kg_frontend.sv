@@ -25,10 +25,16 @@ module kg_frontend
     input  logic          [PHASE_W-1:0] decim_phase,
     output raw_sample_t                 raw_code,
     output logic                        sample_valid,
-    output cplx_sample_t                sample,
+    output logic                        out_valid,
+    output cplx_sample_t                out_sample,
+    output logic                        notch_flag,
+    output logic          [NOTCH_UNITS-1:0] notch_notching,
+    output logic          [NOTCH_UNITS-1:0] notch_change,
     output logic                        decim_valid,
     output decim_sample_t               decim_sample,
     input  fe_cfg_t                     cfg,
+    input  notch_cfg_t                  notch_cfg,
+    output notch_status_t               notch_status,
     output logic          [ GAIN_W-1:0] gain,
     output logic          [COUNT_W-1:0] overflow_count,
     output logic          [       31:0] blank_count,
@@ -44,22 +50,32 @@ module kg_frontend
 
   logic                        code_valid;
   logic                        code_present;
+  raw_sample_t                 taken_code;
   // Only the lite build mixes
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [         1:0] code_mix_phase;
+  logic         [         1:0] decoded_mix_phase;
+  logic         [         1:0] level_mix_phase;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [ PHASE_W-1:0] code_decim_phase;
 
   cplx_sample_t                decoded;
-  logic                        mixed_valid;
-  logic                        mixed_present;
-  cplx_sample_t                mixed;
-  logic         [ PHASE_W-1:0] mixed_decim_phase;
+  logic                        decoded_valid;
+  logic                        decoded_present;
+  cplx_sample_t                decoded_sample;
+  logic         [ PHASE_W-1:0] decoded_decim_phase;
 
   logic                        level_valid;
   logic                        level_present;
+  // The lite DC removal runs on the I rail alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  cplx_sample_t                dc_sample;
+  /* verilator lint_on UNUSEDSIGNAL */
   cplx_sample_t                level_sample;
   logic         [ PHASE_W-1:0] level_decim_phase;
+  raw_sample_t                 blank_code;
+  logic                        blank_held;
+  cplx_sample_t                blank_sample;
 
   magnitude_t                  magnitude_i;
   magnitude_t                  magnitude_q;
@@ -119,44 +135,39 @@ module kg_frontend
       code_present     <= 1'b0;
       code_mix_phase   <= '0;
       code_decim_phase <= '0;
-      raw_code         <= '0;
+      taken_code             <= '0;
     end else begin
       code_valid <= take;
       if (take) begin
         code_present     <= take_present;
         code_mix_phase   <= mix_phase;
         code_decim_phase <= decim_phase;
-        raw_code         <= take_present ? fifo_data : '0;
+        taken_code             <= take_present ? fifo_data : '0;
       end
     end
   end
 
-  // Decode and mix to baseband
-  if (REAL_IF_INPUT) begin : g_mix
-    always_comb begin
-      case (code_mix_phase)
-        2'd0: decoded = '{i: real_value(raw_code[1:0]), q: '0};
-        2'd1: decoded = '{i: '0, q: -real_value(raw_code[1:0])};
-        2'd2: decoded = '{i: -real_value(raw_code[1:0]), q: '0};
-        default: decoded = '{i: '0, q: real_value(raw_code[1:0])};
-      endcase
-    end
+  // Decode, the lite real IF onto the I rail
+  if (REAL_IF_INPUT) begin : g_real
+    always_comb decoded = '{i: real_value(taken_code[1:0]), q: '0};
   end else begin : g_decode
-    always_comb decoded = '{i: odd_level(raw_code[7:4]), q: odd_level(raw_code[3:0])};
+    always_comb decoded = '{i: odd_level(taken_code[7:4]), q: odd_level(taken_code[3:0])};
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mixed_valid       <= 1'b0;
-      mixed_present     <= 1'b0;
-      mixed             <= '0;
-      mixed_decim_phase <= '0;
+      decoded_valid       <= 1'b0;
+      decoded_present     <= 1'b0;
+      decoded_sample      <= '0;
+      decoded_mix_phase   <= '0;
+      decoded_decim_phase <= '0;
     end else begin
-      mixed_valid <= code_valid;
+      decoded_valid <= code_valid;
       if (code_valid) begin
-        mixed_present     <= code_present;
-        mixed_decim_phase <= code_decim_phase;
-        mixed             <= code_present ? decoded : '0;
+        decoded_present     <= code_present;
+        decoded_mix_phase   <= code_mix_phase;
+        decoded_decim_phase <= code_decim_phase;
+        decoded_sample      <= code_present ? decoded : '0;
       end
     end
   end
@@ -164,21 +175,40 @@ module kg_frontend
   kg_fe_dc_remove u_dc_remove (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (mixed_valid),
-      .in_present (mixed_present),
-      .in_sample  (mixed),
+      .in_valid   (decoded_valid),
+      .in_present (decoded_present),
+      .in_sample  (decoded_sample),
       .enable     (cfg.dc_enable),
       .shift      (cfg.dc_shift),
       .out_valid  (level_valid),
       .out_present(level_present),
-      .out_sample (level_sample),
+      .out_sample (dc_sample),
       .estimate_i (dc_i),
       .estimate_q (dc_q)
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) level_decim_phase <= '0;
-    else if (mixed_valid) level_decim_phase <= mixed_decim_phase;
+    if (!rst_n) begin
+      level_mix_phase   <= '0;
+      level_decim_phase <= '0;
+    end else if (decoded_valid) begin
+      level_mix_phase   <= decoded_mix_phase;
+      level_decim_phase <= decoded_decim_phase;
+    end
+  end
+
+  // Mix the lite IF down from fs/4 after DC removal
+  if (REAL_IF_INPUT) begin : g_mix
+    always_comb begin
+      case (level_mix_phase)
+        2'd0: level_sample = '{i: dc_sample.i, q: '0};
+        2'd1: level_sample = '{i: '0, q: -dc_sample.i};
+        2'd2: level_sample = '{i: -dc_sample.i, q: '0};
+        default: level_sample = '{i: '0, q: dc_sample.i};
+      endcase
+    end
+  end else begin : g_baseband
+    assign level_sample = dc_sample;
   end
 
   // AGC sees the sample before blanking
@@ -205,7 +235,7 @@ module kg_frontend
       blank_enable    <= 1'b0;
       blank_threshold <= '0;
     end else begin
-      slot_started <= sample_valid;
+      slot_started <= out_valid;
       if (slot_started) blank_started <= 1'b1;
       if (slot_started || !blank_started) begin
         blank_enable    <= cfg.blank_enable;
@@ -222,26 +252,54 @@ module kg_frontend
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sample_valid <= 1'b0;
-      sample       <= '0;
+      sample_valid  <= 1'b0;
+      blank_held   <= 1'b0;
+      blank_sample <= '0;
       blank_count  <= '0;
     end else begin
       sample_valid <= level_valid;
-      if (level_valid) sample <= blank_hit ? '0 : level_sample;
+      if (level_valid) begin
+        blank_held   <= blank_hit || !level_present;
+        blank_sample <= blank_hit ? '0 : level_sample;
+      end
       if (level_valid && blank_hit && blank_count != '1) blank_count <= blank_count + 32'd1;
     end
   end
 
+  // Hold the sideband until the sample leaves the notch
   always_ff @(posedge clk) begin
-    if (!rst_n) sample_decim_phase <= '0;
-    else if (level_valid) sample_decim_phase <= level_decim_phase;
+    if (!rst_n) begin
+      sample_decim_phase <= '0;
+      blank_code         <= '0;
+      raw_code           <= '0;
+    end else begin
+      if (level_valid) sample_decim_phase <= level_decim_phase;
+      if (level_valid) blank_code <= taken_code;
+      if (out_valid) raw_code <= blank_code;
+    end
   end
+
+  kg_fe_notch u_notch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (sample_valid),
+      .in_held      (blank_held),
+      .in_sample    (blank_sample),
+      .take_settings(slot_started || !blank_started),
+      .cfg          (notch_cfg),
+      .out_valid    (out_valid),
+      .out_sample   (out_sample),
+      .out_flag     (notch_flag),
+      .out_notching (notch_notching),
+      .out_change   (notch_change),
+      .status       (notch_status)
+  );
 
   kg_fe_decimator u_decimator (
       .clk       (clk),
       .rst_n     (rst_n),
-      .in_valid  (sample_valid),
-      .in_sample (sample),
+      .in_valid  (out_valid),
+      .in_sample (out_sample),
       .in_phase  (sample_decim_phase),
       .out_valid (decim_valid),
       .out_sample(decim_sample)

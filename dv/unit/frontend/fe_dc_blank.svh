@@ -21,6 +21,7 @@ if (1) begin : fe_dc_blank
       if (REAL_IF_INPUT) begin
         sigma[a] = 1.6;
         tone_amp[a] = 0.9;
+        offset_i[a] = 0.9;
         pulse_amp[a] = 6.0;
       end else begin
         sigma[a] = 4.0;
@@ -56,8 +57,10 @@ if (1) begin : fe_dc_blank
             $sformatf("antenna %0d: DC estimate far from the offset", a));
       end
     end else begin
-      check(abs_of(dc_of(0, 0)) + abs_of(dc_of(0, 1)) > 50, $sformatf(
-            "lite DC estimate (%0d, %0d) misses the carrier", dc_of(0, 0), dc_of(0, 1)));
+      // Lite removes DC before the mix, so the estimate follows the ADC offset and not the carrier
+      $display("fe_dc_blank: lite estimate (%0d, %0d) of an offset of %0.2f", dc_of(0, 0), dc_of(0, 1), offset_i[0]);
+      check(dc_of(0, 0) > 50 && dc_of(0, 1) == 0, $sformatf(
+            "lite DC estimate (%0d, %0d) misses the ADC offset", dc_of(0, 0), dc_of(0, 1)));
     end
 
     cfg.blank_enable = 1'b1;

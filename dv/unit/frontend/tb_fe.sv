@@ -19,6 +19,14 @@ module tb_fe;
   `include "fe_decimator.svh"
   `include "fe_blank_runtime.svh"
   `include "fe_reset_tail.svh"
+  `include "fe_notch_modes.svh"
+  `include "fe_notch_engage.svh"
+  `include "fe_notch_blank.svh"
+  `include "fe_notch_bound.svh"
+  `include "fe_notch_clip.svh"
+  `include "fe_notch_random.svh"
+  `include "fe_notch_reset.svh"
+  `include "fe_notch_bypass.svh"
 
   // Stop when +test names no test of this testbench
   initial begin
@@ -32,7 +40,15 @@ module tb_fe;
       "fe_agc_blanking",
       "fe_decimator",
       "fe_blank_runtime",
-      "fe_reset_tail":
+      "fe_reset_tail",
+      "fe_notch_modes",
+      "fe_notch_engage",
+      "fe_notch_blank",
+      "fe_notch_bound",
+      "fe_notch_clip",
+      "fe_notch_random",
+      "fe_notch_reset",
+      "fe_notch_bypass":
       ;
       default: $fatal(1, "tb_fe: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase

@@ -15,6 +15,7 @@
 import kg_pkg::*;
 import kg_csr_pkg::*;
 import kg_build_pkg::*;
+import tb_fe_notch_pkg::*;
 import tb_fe_pkg::*;
 
 localparam int NA = NUM_ANTENNAS;
@@ -24,6 +25,8 @@ localparam int MODE_TAG = 0;
 localparam int MODE_ANALOG = 1;
 localparam int ALIGN_LEN = REAL_IF_INPUT ? 48 : 2;
 localparam int HANDSHAKE_BOUND = 10;
+localparam int NOTCH_DELAY = REAL_IF_INPUT ? 6 : 4;
+localparam int HISTORY_LEN = 64;
 
 // DUT and its buses
 logic                              clk;
@@ -37,10 +40,16 @@ fe_status_t    [NA-1:0]            fe_status;
 time_status_t                      time_status;
 logic                              sample_error_event;
 logic                              realign_event;
+notch_cfg_t    [NA-1:0]            notch_cfg;
+notch_status_t [NA-1:0]            notch_status;
+logic                              notch_ready;
 
 kg_slot_if slot ();
 kg_raw_if raw ();
 kg_decim_if decim ();
+kg_notch_if notch_bus ();
+
+assign notch_bus.ready = notch_ready;
 
 kg_sample_front dut (
     .clk               (clk),
@@ -56,7 +65,10 @@ kg_sample_front dut (
     .fe_status         (fe_status),
     .time_status       (time_status),
     .sample_error_event(sample_error_event),
-    .realign_event     (realign_event)
+    .realign_event     (realign_event),
+    .notch_cfg         (notch_cfg),
+    .notch_status      (notch_status),
+    .notch             (notch_bus.source)
 );
 
 // Bookkeeping
@@ -76,6 +88,10 @@ function automatic void check(input bit ok, input string what);
 endfunction
 
 task automatic finish(input string name);
+  if (model_enable) begin
+    check_events_drained();
+    $display("%s: %0d notch events in order, %0d dropped", name, events_matched, drops_seen);
+  end
   $display("%s: %0d passed, %0d failed", name, passed, failed);
   $finish;
 endtask
@@ -228,6 +244,7 @@ endtask
 
 // Bring everything up with nominal clocks
 task automatic start(input int core_reset_cycles = 20);
+  check(NOTCH_LATENCY == NOTCH_DELAY, $sformatf("NOTCH_LATENCY %0d, specified %0d", NOTCH_LATENCY, NOTCH_DELAY));
   for (int a = 0; a < NA; a++) begin
     if (ant_run[a] == 0) ant_run[a] = 1'b1;
   end
@@ -241,9 +258,9 @@ task automatic start(input int core_reset_cycles = 20);
   reset_models();
 endtask
 
-// Change a configuration where the model expects it
+// Change a configuration where the model expects it, a cycle before the slot timer pops the next sample
 task automatic set_cfg(input int antenna, input fe_cfg_t cfg);
-  @(posedge clk iff slot.cycle == 5'd2);
+  @(posedge clk iff int'(slot.cycle) == (2 - NOTCH_DELAY + CYCLES_PER_SAMPLE) % CYCLES_PER_SAMPLE);
   fe_cfg[antenna] = cfg;
 endtask
 
@@ -272,8 +289,9 @@ longint      slowest_start[NA];
 
 function automatic void realign_stream(input int antenna, input longint floor_index, input int bound = -1);
   if (bound < 0) bound = handshake_bound;
-  old_next[antenna] = track_next[antenna];
-  continue_until[antenna] = cycle_count + 16;
+  // A second reset before the stream realigned keeps the samples popped before the first one
+  if (track_next[antenna] >= 0 || cycle_count > continue_until[antenna]) old_next[antenna] = track_next[antenna];
+  continue_until[antenna] = cycle_count + 16 + NOTCH_DELAY;
   track_next[antenna] = -1;
   pending_codes[antenna] = {};
   reset_floor[antenna] = floor_index;
@@ -296,7 +314,9 @@ function automatic void align(input int antenna);
       break;
     end
   end
-  check(found_index >= 0, $sformatf("antenna %0d: delivered samples found nowhere in the source", antenna));
+  check(found_index >= 0, $sformatf("antenna %0d: delivered samples %p found nowhere in the source after index %0d of %0d (next %0d)",
+                                    antenna, pending_codes[antenna], reset_floor[antenna], log_code[antenna].size(),
+                                    old_next[antenna]));
   if (found_index < 0) return;
   check(found_index >= reset_floor[antenna],
         $sformatf("antenna %0d: stale sample %0d delivered, reset ended at %0d", antenna, found_index,
@@ -365,6 +385,8 @@ typedef struct {
   int          sample_i[NA];
   int          sample_q[NA];
   bit          present [NA];
+  bit          notch_flag[NA];
+  notch_status_t notch_status[NA];
   real         when;
 } slot_record_t;
 
@@ -378,7 +400,33 @@ cplx_sample_t [NA-1:0] held_sample;
 int           underruns_seen;
 bit           pairing_check = 1'b1;
 
+// Settings and status of the last cycles, because the notch delays the slot bus behind the earlier stages
+typedef fe_cfg_t [NA-1:0] cfg_set_t;
+typedef fe_status_t [NA-1:0] status_set_t;
+typedef logic [NA-1:0][GAIN_W-1:0] gain_set_t;
+cfg_set_t    cfg_history   [$];
+status_set_t status_history[$];
+gain_set_t   gain_history  [$];
+
+function automatic void record_history();
+  cfg_history.push_back(fe_cfg);
+  status_history.push_back(fe_status);
+  gain_history.push_back(ant_gain);
+  if (cfg_history.size() > HISTORY_LEN) begin
+    void'(cfg_history.pop_front());
+    void'(status_history.pop_front());
+    void'(gain_history.pop_front());
+  end
+endfunction
+
+function automatic int history_index(input int cycles_ago);
+  int index;
+  index = cfg_history.size() - 1 - cycles_ago;
+  return index < 0 ? 0 : index;
+endfunction
+
 always @(posedge clk) begin
+  record_history();
   if (!rst_n) begin
     expect_n = 0;
     last_start_cycle = -1000;
@@ -412,12 +460,20 @@ always @(posedge clk) begin
         record.sample_i[a] = slot.sample[a].i;
         record.sample_q[a] = slot.sample[a].q;
         record.present[a] = 1'b1;
+        record.notch_flag[a] = slot.notch_flag[a];
+        record.notch_status[a] = notch_status[a];
       end
       if (NA > 1) begin
         // Survey tags are never zero; other inputs need the pairing status
         if (ant_mode[NA-1] == MODE_TAG) record.present[NA-1] = raw.sample[NA-1] != '0;
-        else record.present[NA-1] = fe_status[NA-1].paired && int'(fe_status[NA-1].underrun_count) == underruns_seen;
-        underruns_seen = int'(fe_status[NA-1].underrun_count);
+        begin
+          fe_status_t status_then;
+          status_then = status_history[history_index(NOTCH_DELAY)][NA-1];
+          if (ant_mode[NA-1] != MODE_TAG) begin
+            record.present[NA-1] = status_then.paired && int'(status_then.underrun_count) == underruns_seen;
+          end
+          underruns_seen = int'(status_then.underrun_count);
+        end
       end
       // A survey tag is never zero, so a zero code is a missing sample
       for (int a = 0; a < NA; a++) begin
@@ -445,45 +501,189 @@ end
 // Reference model of each antenna's chain
 bit         model_enable;
 chain_model models[NA];
-fe_cfg_t    cfg_applied[NA];
 fe_cfg_t    blank_applied[NA];
+notch_cfg_t notch_applied[NA];
+bit         notch_follow;
 bit         decim_expected;
 int         model_decim_i[NA];
 int         model_decim_q[NA];
 longint     decim_seen;
 
+// Notch events: expected from the model, seen on the bus
+localparam int EVENT_DEPTH = NA * NOTCH_UNITS;
+notch_event_model_t events_expected[$];
+notch_event_model_t events_seen[$];
+longint     events_accepted;
+longint     events_popped;
+longint     drops_expected;
+longint     drops_seen;
+longint     events_matched;
+longint     last_model_n;
+bit         notch_check_z = 1'b1;
+
 function automatic void reset_models();
   for (int a = 0; a < NA; a++) begin
-    if (models[a] == null) models[a] = new();
+    if (models[a] == null) models[a] = new(a);
     models[a].reset();
-    cfg_applied[a] = fe_cfg[a];
     blank_applied[a] = fe_cfg[a];
+    notch_applied[a] = notch_cfg[a];
   end
+  notch_follow = 1'b1;
   decim_expected = 1'b0;
+  events_expected = {};
+  events_seen = {};
+  events_accepted = 0;
+  events_popped = 0;
+  drops_expected = 0;
+  drops_seen = 0;
+  last_model_n = -1;
+endfunction
+
+function automatic string event_text(input notch_event_model_t event_record);
+  return $sformatf("antenna %0d unit %0d %s at n %0d", event_record.antenna, event_record.unit,
+                   event_record.notching ? "on" : "off", event_record.n);
+endfunction
+
+function automatic bit same_event(input notch_event_model_t left, input notch_event_model_t right);
+  return left.n == right.n && left.antenna == right.antenna && left.unit == right.unit &&
+    left.notching == right.notching;
+endfunction
+
+// Pair seen events with expected ones, in the model's order of sample, antenna and unit
+function automatic void match_events();
+  while (events_seen.size() > 0 && events_seen[0].n <= last_model_n) begin
+    int found;
+    found = -1;
+    for (int index = 0; index < events_expected.size(); index++) begin
+      if (same_event(events_expected[index], events_seen[0])) begin
+        found = index;
+        break;
+      end
+    end
+    if (found < 0) begin
+      check(1'b0, $sformatf("notch event %s not in the model (next expected %s)", event_text(events_seen[0]),
+                            events_expected.size() > 0 ? event_text(events_expected[0]) : "none"));
+    end else begin
+      // Report expected events of earlier samples that never came
+      while (events_expected[0].n < events_seen[0].n) begin
+        check(1'b0, $sformatf("notch event %s missing", event_text(events_expected[0])));
+        void'(events_expected.pop_front());
+        found--;
+      end
+      check(found == 0, $sformatf("notch event %s came before %s of the same sample", event_text(events_seen[0]),
+                                  event_text(events_expected[0])));
+      events_expected.delete(found);
+      events_matched++;
+      passed++;
+    end
+    void'(events_seen.pop_front());
+  end
+endfunction
+
+// Every expected event must have been seen by now
+function automatic void check_events_drained();
+  match_events();
+  check(events_expected.size() == 0,
+        $sformatf("%0d notch events of the model never seen, first %s", events_expected.size(),
+                  events_expected.size() > 0 ? event_text(events_expected[0]) : ""));
+  check(drops_seen == drops_expected, $sformatf("notch drops %0d, model %0d", drops_seen, drops_expected));
+  events_expected = {};
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && !in_core_reset) begin
+    if (notch_bus.valid && notch_ready) begin
+      notch_event_model_t event_record;
+      event_record.n = longint'(notch_bus.event_data.sample_n);
+      event_record.antenna = int'(notch_bus.event_data.antenna);
+      event_record.unit = int'(notch_bus.event_data.unit);
+      event_record.notching = notch_bus.event_data.notching;
+      events_seen.push_back(event_record);
+      events_popped++;
+    end
+    if (notch_bus.drop) drops_seen++;
+  end
+end
+
+function automatic void check_notch(input slot_record_t record, input int a);
+  notch_model model;
+  notch_status_t status;
+  model = models[a].notch;
+  status = record.notch_status[a];
+  check(record.notch_flag[a] == model.flag && status.flag == model.flag,
+        $sformatf("n %0d antenna %0d: notch flag %0d, status flag %0d, model %0d", record.n, a,
+                  record.notch_flag[a], status.flag, model.flag));
+  check(int'(status.gain) == model.gain && longint'(status.clip_count) == model.out_clip_count,
+        $sformatf("n %0d antenna %0d: gain %0d clip_count %0d, model %0d and %0d", record.n, a, status.gain,
+                  status.clip_count, model.gain, model.out_clip_count));
+  for (int unit = 0; unit < NOTCH_UNITS; unit++) begin
+    longint z_i;
+    longint z_q;
+    z_i = longint'($signed(status.unit[unit].z.i));
+    z_q = longint'($signed(status.unit[unit].z.q));
+    check(status.unit[unit].notching == model.notching[unit] && status.unit[unit].xf_limit == model.xf_limit[unit] &&
+            longint'(status.unit[unit].engage_count) == model.engage_count[unit] &&
+            longint'(status.unit[unit].clip_count) == model.clip_count[unit],
+          $sformatf("n %0d antenna %0d unit %0d: notching %0d xf_limit %0d engage_count %0d clip_count %0d, model %0d %0d %0d %0d",
+                    record.n, a, unit, status.unit[unit].notching, status.unit[unit].xf_limit,
+                    status.unit[unit].engage_count, status.unit[unit].clip_count, model.notching[unit],
+                    model.xf_limit[unit], model.engage_count[unit], model.clip_count[unit]));
+    if (notch_check_z) begin
+      check(z_i == model.used_z_i[unit] && z_q == model.used_z_q[unit],
+            $sformatf("n %0d antenna %0d unit %0d: z (%0d, %0d), model (%0d, %0d)", record.n, a, unit, z_i, z_q,
+                      model.used_z_i[unit], model.used_z_q[unit]));
+    end
+    check(z_i * z_i + z_q * z_q <= (longint'(1) << 28) && model.z_magnitude2(unit) <= (longint'(1) << 28),
+          $sformatf("n %0d antenna %0d unit %0d: |z|^2 %0d over 2^28", record.n, a, unit, z_i * z_i + z_q * z_q));
+  end
 endfunction
 
 function automatic void model_slot(input slot_record_t record);
   if (!model_enable) return;
   for (int a = 0; a < NA; a++) begin
-    // The gain of windows closed by earlier slots is out by now
-    check(int'(ant_gain[a]) == models[a].gain_out(fe_cfg[a]),
-          $sformatf("n %0d antenna %0d: gain %0d, model %0d", record.n, a, ant_gain[a],
-                    models[a].gain_out(fe_cfg[a])));
-    // Blanking settings in force at the previous slot start apply to this sample
+    // The gain of windows closed by earlier slots is out by the slot timer's pop
+    begin
+      fe_cfg_t cfg_then;
+      int      gain_then;
+      cfg_then = cfg_history[history_index(NOTCH_DELAY)][a];
+      gain_then = int'(gain_history[history_index(NOTCH_DELAY)][a]);
+      check(gain_then == models[a].gain_out(cfg_then),
+            $sformatf("n %0d antenna %0d: gain %0d, model %0d", record.n, a, gain_then, models[a].gain_out(cfg_then)));
+    end
+    // Blanking and notch settings in force at the previous slot start apply to this sample
     begin
       fe_cfg_t cfg_used;
-      cfg_used = cfg_applied[a];
+      cfg_used = cfg_history[history_index(5 + NOTCH_DELAY)][a];
       cfg_used.blank_enable = blank_applied[a].blank_enable;
       cfg_used.blank_threshold = blank_applied[a].blank_threshold;
-      models[a].step(record.raw_code[a], record.present[a], record.n, cfg_used);
+      models[a].step(record.raw_code[a], record.present[a], record.n, cfg_used, notch_applied[a]);
       blank_applied[a] = fe_cfg[a];
+      notch_applied[a] = notch_cfg[a];
     end
     check(record.sample_i[a] == models[a].out_i && record.sample_q[a] == models[a].out_q,
-          $sformatf("n %0d antenna %0d: sample (%0d, %0d), model (%0d, %0d)", record.n, a, record.sample_i[a],
-                    record.sample_q[a], models[a].out_i, models[a].out_q));
+          $sformatf("n %0d antenna %0d: sample (%0d, %0d), model (%0d, %0d) from blanker (%0d, %0d) live %0d, cascade (%0d, %0d), gain %0d",
+                    record.n, a, record.sample_i[a], record.sample_q[a], models[a].out_i, models[a].out_q,
+                    models[a].blank_i, models[a].blank_q, models[a].live, models[a].notch.cascade_i,
+                    models[a].notch.cascade_q, models[a].notch.gain));
+    check_notch(record, a);
     model_decim_i[a] = models[a].decim_i;
     model_decim_q[a] = models[a].decim_q;
+
+    // Queue the model's events through a queue of EVENT_DEPTH entries
+    while (models[a].notch.events.size() > 0) begin
+      notch_event_model_t event_record;
+      event_record = models[a].notch.events.pop_front();
+      if (events_accepted - events_popped < EVENT_DEPTH) begin
+        events_expected.push_back(event_record);
+        events_accepted++;
+      end else begin
+        drops_expected++;
+      end
+    end
   end
+  notch_follow = 1'b0;
+  last_model_n = record.n;
+  match_events();
   decim_expected = models[0].decim_due;
 endfunction
 
@@ -496,6 +696,9 @@ endfunction
 
 function automatic void model_cycle();
   if (!model_enable) return;
+  if (notch_follow) begin
+    for (int a = 0; a < NA; a++) notch_applied[a] = notch_cfg[a];
+  end
   if (slot.cycle == 5'd2) begin
     check(decim.valid == decim_expected, $sformatf("n %0d: decim.valid %0d, model %0d", slot.sample_n, decim.valid,
                                                    decim_expected));
@@ -508,20 +711,20 @@ function automatic void model_cycle();
       end
     end
   end
-  if (slot.cycle == 5'd3) begin
-    for (int a = 0; a < NA; a++) cfg_applied[a] = fe_cfg[a];
-  end
   if (slot.cycle == 5'd6) begin
     for (int a = 0; a < NA; a++) begin
-      if (!fe_cfg[a].dc_enable) models[a].dc = '{0, 0};
-      check(dc_of(a, 0) == models[a].dc_status(0) && dc_of(a, 1) == models[a].dc_status(1),
-            $sformatf("antenna %0d: dc (%0d, %0d), model (%0d, %0d)", a, dc_of(a, 0), dc_of(a, 1),
+      fe_status_t status;
+      fe_cfg_t cfg_then;
+      status = status_history[history_index(NOTCH_DELAY)][a];
+      cfg_then = cfg_history[history_index(NOTCH_DELAY)][a];
+      if (!cfg_then.dc_enable) models[a].dc = '{0, 0};
+      check(int'($signed(status.dc_i)) == models[a].dc_status(0) && int'($signed(status.dc_q)) == models[a].dc_status(1),
+            $sformatf("antenna %0d: dc (%0d, %0d), model (%0d, %0d)", a, $signed(status.dc_i), $signed(status.dc_q),
                       models[a].dc_status(0), models[a].dc_status(1)));
-      check(longint'(fe_status[a].blank_count) == models[a].blank_count,
-            $sformatf("antenna %0d: blank_count %0d, model %0d", a, fe_status[a].blank_count,
-                      models[a].blank_count));
-      check(longint'(fe_status[a].agc_high_count) == models[a].high_count,
-            $sformatf("antenna %0d: agc_high_count %0d, model %0d", a, fe_status[a].agc_high_count,
+      check(longint'(status.blank_count) == models[a].blank_count,
+            $sformatf("antenna %0d: blank_count %0d, model %0d", a, status.blank_count, models[a].blank_count));
+      check(longint'(status.agc_high_count) == models[a].high_count,
+            $sformatf("antenna %0d: agc_high_count %0d, model %0d", a, status.agc_high_count,
                       models[a].high_count));
     end
   end
@@ -544,8 +747,10 @@ initial begin
   rst_n = 1'b0;
   in_core_reset = 1'b0;
   clocks_started = 1'b0;
+  notch_ready = 1'b1;
   for (int a = 0; a < NA; a++) begin
     fe_cfg[a] = plain_cfg();
+    notch_cfg[a] = notch_default_cfg();
     ant_ppm[a] = 0.0;
     ant_offset[a] = 0.13 + 0.31 * a;
     ant_jitter[a] = 0.0;
@@ -566,3 +771,64 @@ initial begin
     driven_t[a] = 0.0;
   end
 end
+
+// Notch settings of one unit
+function automatic notch_unit_cfg_t notch_unit(input notch_mode_e mode, input int a = 6, input int step_shift = 10,
+                                               input int hold = 2048);
+  notch_unit_cfg_t cfg;
+  cfg = notch_default_cfg().unit[0];
+  cfg.mode = mode;
+  cfg.a = NOTCH_A_W'(a);
+  cfg.step_shift = NOTCH_SHIFT_W'(step_shift);
+  cfg.hold = NOTCH_HOLD_W'(hold);
+  return cfg;
+endfunction
+
+function automatic notch_z_t zero_of(input int z_i, input int z_q);
+  notch_z_t z;
+  z.i = NOTCH_Z_W'(z_i);
+  z.q = NOTCH_Z_W'(z_q);
+  return z;
+endfunction
+
+// Change an antenna's notch settings on a random cycle of a slot
+task automatic change_notch(input int antenna, input notch_cfg_t cfg);
+  repeat (rng.below(CYCLES_PER_SAMPLE)) @(posedge clk);
+  #1;
+  notch_cfg[antenna] = cfg;
+endtask
+
+// Put a CW and noise on every antenna through the analog front-end model
+task automatic notch_stimulus(input real tone_level, input real noise_level);
+  for (int a = 0; a < NA; a++) begin
+    ant_mode[a] = MODE_ANALOG;
+    ant_offset[a] = rng.uniform();
+    sigma[a] = noise_level;
+    tone_amp[a] = tone_level;
+    tone_hz[a] = (rng.uniform() - 0.5) * 0.8 * real'(SAMPLE_RATE_HZ) / (REAL_IF_INPUT ? 4.0 : 1.0);
+  end
+endtask
+
+function automatic longint status_z2(input int antenna, input int unit);
+  longint z_i;
+  longint z_q;
+  z_i = longint'($signed(notch_status[antenna].unit[unit].z.i));
+  z_q = longint'($signed(notch_status[antenna].unit[unit].z.q));
+  return z_i * z_i + z_q * z_q;
+endfunction
+
+function automatic string notch_summary(input int antenna);
+  string text;
+  text = $sformatf("antenna %0d gain %0d clip %0d flag %0d", antenna, notch_status[antenna].gain,
+                   notch_status[antenna].clip_count, notch_status[antenna].flag);
+  for (int unit = 0; unit < NOTCH_UNITS; unit++) begin
+    longint z_i;
+    longint z_q;
+    z_i = longint'($signed(notch_status[antenna].unit[unit].z.i));
+    z_q = longint'($signed(notch_status[antenna].unit[unit].z.q));
+    text = {text, $sformatf(", unit %0d notching %0d z (%0d, %0d) engaged %0d times", unit,
+                            notch_status[antenna].unit[unit].notching, z_i, z_q,
+                            notch_status[antenna].unit[unit].engage_count)};
+  end
+  return text;
+endfunction

@@ -13,6 +13,7 @@ package tb_fe_pkg;
   import kg_pkg::*;
   import kg_csr_pkg::*;
   import kg_build_pkg::*;
+  import tb_fe_notch_pkg::*;
 
   localparam real PI = 3.14159265358979323846;
 
@@ -171,30 +172,39 @@ package tb_fe_pkg;
     return quotient;
   endfunction
 
+  // Lite input value of one raw code
+  function automatic int lite_value(input raw_sample_t code);
+    int value;
+    value = code[0] ? 3 : 1;
+    return code[1] ? -value : value;
+  endfunction
+
+  // Mix a lite value to baseband with the slot's n
+  function automatic void mix(input int value, input longint n, output int i, output int q);
+    case (n % 4)
+      0: begin
+        i = value;
+        q = 0;
+      end
+      1: begin
+        i = 0;
+        q = -value;
+      end
+      2: begin
+        i = -value;
+        q = 0;
+      end
+      default: begin
+        i = 0;
+        q = value;
+      end
+    endcase
+  endfunction
+
   // Decode one raw code and mix it with the slot's n
   function automatic void decode(input raw_sample_t code, input longint n, output int i, output int q);
     if (REAL_IF_INPUT) begin
-      int value;
-      value = code[0] ? 3 : 1;
-      if (code[1]) value = -value;
-      case (n % 4)
-        0: begin
-          i = value;
-          q = 0;
-        end
-        1: begin
-          i = 0;
-          q = -value;
-        end
-        2: begin
-          i = -value;
-          q = 0;
-        end
-        default: begin
-          i = 0;
-          q = value;
-        end
-      endcase
+      mix(lite_value(code), n, i, q);
     end else begin
       int code_i;
       int code_q;
@@ -231,9 +241,14 @@ package tb_fe_pkg;
     int     out_q;
     int     level_i;
     int     level_q;
+    int     blank_i;
+    int     blank_q;
+    bit     live;
     bit     window_closed;
+    notch_model notch;
 
-    function new();
+    function new(input int antenna = 0);
+      notch = new(antenna);
       reset();
     endfunction
 
@@ -247,6 +262,7 @@ package tb_fe_pkg;
       history_i = {};
       history_q = {};
       decim_due = 0;
+      notch.reset();
     endfunction
 
     function int dc_step(input int rail, input int x, input fe_cfg_t cfg);
@@ -261,14 +277,21 @@ package tb_fe_pkg;
     endfunction
 
     // Run one slot; present is 0 for a zero sample of antenna 1
-    function void step(input raw_sample_t code, input bit present, input longint n, input fe_cfg_t cfg);
+    function void step(input raw_sample_t code, input bit present, input longint n, input fe_cfg_t cfg,
+                       input notch_cfg_t notch_cfg);
       int x_i;
       int x_q;
       window_closed = 0;
+      live = 0;
       if (present) begin
-        decode(code, n, x_i, x_q);
-        level_i = dc_step(0, x_i, cfg);
-        level_q = dc_step(1, x_q, cfg);
+        // Lite removes DC from the real IF value before the mix
+        if (REAL_IF_INPUT) begin
+          mix(dc_step(0, lite_value(code), cfg), n, level_i, level_q);
+        end else begin
+          decode(code, n, x_i, x_q);
+          level_i = dc_step(0, x_i, cfg);
+          level_q = dc_step(1, x_q, cfg);
+        end
 
         // AGC on the sample before blanking
         begin
@@ -296,18 +319,24 @@ package tb_fe_pkg;
             ) > int'(cfg.blank_threshold) || abs_of(
                 level_q
             ) > int'(cfg.blank_threshold))) begin
-          out_i = 0;
-          out_q = 0;
+          blank_i = 0;
+          blank_q = 0;
           if (blank_count < 64'hffff_ffff) blank_count++;
         end else begin
-          out_i = level_i;
-          out_q = level_q;
+          blank_i = level_i;
+          blank_q = level_q;
+          live = 1;
         end
       end else begin
         if (!cfg.dc_enable) dc = '{0, 0};
-        out_i = 0;
-        out_q = 0;
+        blank_i = 0;
+        blank_q = 0;
       end
+
+      // Notch cascade and requantizer
+      notch.step(blank_i, blank_q, live, n, notch_cfg);
+      out_i = notch.out_i;
+      out_q = notch.out_q;
 
       // Decimate by direct convolution
       history_i.push_front(out_i);

@@ -43,3 +43,35 @@ fe_blank_runtime_SEEDS := amber birch
 TESTS += fe_reset_tail
 fe_reset_tail_BENCH := fe
 fe_reset_tail_SEEDS := amber birch
+
+TESTS += fe_notch_modes
+fe_notch_modes_BENCH := fe
+fe_notch_modes_SEEDS := amber birch
+
+TESTS += fe_notch_engage
+fe_notch_engage_BENCH := fe
+fe_notch_engage_SEEDS := amber birch
+
+TESTS += fe_notch_blank
+fe_notch_blank_BENCH := fe
+fe_notch_blank_SEEDS := amber birch
+
+TESTS += fe_notch_bound
+fe_notch_bound_BENCH := fe
+fe_notch_bound_SEEDS := amber birch
+
+TESTS += fe_notch_clip
+fe_notch_clip_BENCH := fe
+fe_notch_clip_SEEDS := amber birch
+
+TESTS += fe_notch_random
+fe_notch_random_BENCH := fe
+fe_notch_random_SEEDS := amber birch
+
+TESTS += fe_notch_reset
+fe_notch_reset_BENCH := fe
+fe_notch_reset_SEEDS := amber birch
+
+TESTS += fe_notch_bypass
+fe_notch_bypass_BENCH := fe
+fe_notch_bypass_SEEDS := amber birch
