@@ -77,6 +77,9 @@ Ports
      - ``loop_global_cfg_t``
      - ``apply_delay`` D in samples, ``sync_enable`` and ``sync_signs``. The
        engine does not use ``sync_threshold`` and ``sync_margin``
+   * - ``pullin_cfg``
+     - ``loop_pullin_cfg_t``
+     - Pull-in schedule (``LOOP_PULLIN``), see `Pull-in schedule`_
    * - ``status``
      - ``loop_status_t``
      - Counters, see the status section below
@@ -346,15 +349,16 @@ error e is e\ :sub:`p` before synchronization and e\ :sub:`c` after it.
 
 .. code-block:: text
 
-   P1 = e * pll_k1                                       LSB 2^-16 rate
-   P2 = e * pll_k2 * M2 + FLL * e_f * fll_k1 * 2^8       LSB 2^-24 rate
-   P3 = e * pll_k3 * M3 + FLL * e_f * fll_k2 * 2^8       LSB 2^-31 rate
+   P1 = e * pll_k1 * 2^w                                             LSB 2^-16 rate
+   P2 = e * pll_k2 * M2 * 4^w + FLL * e_f * fll_k1 * 2^w * 2^8       LSB 2^-24 rate
+   P3 = e * pll_k3 * M3 * 8^w + FLL * e_f * fll_k2 * 4^w * 2^8       LSB 2^-31 rate
 
    acc_accel' = acc_accel + P3
    acc_freq'  = acc_freq + P2 + (acc_accel' >>> 7)
    carr_rate  = ((acc_freq' + P1 * 2^8 + 2^23) >>> 24) mod 2^32
 
-Here ``>>>`` is an arithmetic shift (floor) and "rate" is one LSB of
+Here w is the widening of the `Pull-in schedule`_ (0 outside it), ``>>>`` is
+an arithmetic shift (floor) and "rate" is one LSB of
 ``carr_rate`` (2^-32 cycle per sample). ``acc_freq`` is the carrier rate with
 24 fraction bits. The proportional term joins it before a single rounding,
 because truncating the two parts separately leaves a dead band of up to two
@@ -412,16 +416,130 @@ with a SETTINGS command before you ask for coherent integration (for example
 4 Hz at 20 ms and 0.5 Hz at 100 ms). Coefficients must fit 16 bits, which
 limits a lite PLL to about 15 Hz.
 
+Pull-in schedule
+----------------
+
+A handoff leaves up to one fine bin (62.5 Hz) of Doppler error and a quarter
+chip of code error. A 10 Hz PLL that also has to take out the phase error
+needs well over 100 ms, and a 0.5 Hz DLL takes most of a second to remove the
+code error. The engine therefore widens the loops early in pull-in, without
+changing the coefficients in the row.
+
+While a channel is in ``TRACK_PULL_IN`` and its pull-in count (live dumps
+since INIT, before this one) is below ``pullin_cfg.dumps``, the carrier
+widening is w = ``pullin_cfg.shift`` (3 reads as 2). It multiplies the PLL
+bandwidth by 2^w (see `Carrier loop`_) and the FLL gains by 2^w and 4^w. The
+channel is then on its set carrier loop from dump ``dumps`` on, normally
+before the switch to 10 ms dumps. The reference phase r uses the widened P1.
+``dumps`` = 0 or ``shift`` = 0 turns the carrier widening off.
+
+On every dump of a channel in ``TRACK_PULL_IN`` the DLL term is multiplied by
+2^v, with v = ``pullin_cfg.dll_shift`` (see `Code loop`_), and the SLL step by
+2^u, with u = ``pullin_cfg.sll_shift`` (see `Subcarrier loop`_). The dump that
+switches the channel to 10 ms dumps is still widened, and its code rate holds
+for the first 10 ms interval. At the reset values the 0.5 Hz handoff DLL runs
+at 4 Hz and the 10 Hz SLL at 80 Hz through pull-in.
+
+The SLL must be the faster of the two. A start a quarter chip off puts the
+replica subcarrier a quarter period from the signal's, where the early and late
+taps, which keep the prompt's subcarrier, are equal and the DLL discriminator
+carries only noise. The code error then moves only once the SLL has turned the
+subcarrier towards the main peak. A DLL widened to 16 Hz (v = 5) around a 10 Hz
+SLL walks the code up to 0.1 chip further out in the first 10 ms, past the
+point where the SLL turns towards the inverted peak, and the prompt, and with it
+the PLL, is lost. The schedule therefore widens the SLL more than the DLL.
+
+Keep ``dumps`` from 40 to 50 with the handoff settings. With 30 the narrowed
+10 Hz PLL is still left to take out up to a quarter cycle, and with 60 more
+channels switch to 10 ms dumps on the widened FLL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``LOOP_PULLIN`` field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``DUMPS``
+     - 7:0
+     - 45
+     - Pull-in dumps with the widened PLL
+   * - ``PLL_SHIFT``
+     - 9:8
+     - 1
+     - Carrier widening w
+   * - ``DLL_SHIFT``
+     - 12:10
+     - 3
+     - DLL widening v
+   * - ``SLL_SHIFT``
+     - 14:13
+     - 3
+     - SLL widening u
+
+Handoff settings
+~~~~~~~~~~~~~~~~
+
+Use a first-order FLL for handed-off channels (``fll_k2`` = 0). The FLL's
+second integrator shares ``acc_accel`` with the PLL and keeps the frequency
+ramp of the pull-in after the Doppler error is gone. With the 10 Hz FLL of
+the tests, the frequency overshoots by 5 to 8 Hz after a 50 Hz start, which
+is at the edge of the hold range of a 10 Hz PLL's proportional term (about
+7.6 Hz at a quarter cycle), so the Costas error slips and the PLL lock
+detector waits for the slow 75 ms decay of the overshoot.
+
+Keep the FLL at 20 Hz and let the schedule widen it to 40 Hz. The FLL still
+runs on the dump that switches the channel to 10 ms dumps, and the frequency
+step it takes from one noisy 1 ms phase difference then holds for 10 ms. A
+40 Hz FLL steps by about 3 Hz rms at 45 dB-Hz, so a 3-sigma step slips the
+10 ms PLL and the channel is lost soon after its lock. The reset values of the handoff settings (``HANDOFF_LOOP_CFG0`` to
+``HANDOFF_LOOP_CFG3`` and ``HANDOFF_LOCK_CFG``) are these, at code and
+subcarrier spacings of 32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Survey
+     - Lite
+     - Setting
+   * - ``pll_k1``, ``pll_k2``, ``pll_k3``
+     - 3,211, 4,802, 7,123
+     - 8,027, 12,006, 17,808
+     - PLL 10 Hz
+   * - ``fll_k1``, ``fll_k2``
+     - 5,600, 0
+     - 14,001, 0
+     - First-order FLL 20 Hz
+   * - ``dll_k1``
+     - 1,469
+     - 3,673
+     - DLL 0.5 Hz
+   * - ``sll_k1``
+     - 10,485
+     - 10,485
+     - SLL 10 Hz
+   * - ``lock_count``, ``cn0_lock_min``, ``coherent_epochs``
+     - 10, 7,680, 1
+     - 10, 7,680, 1
+     - 30 dB-Hz
+
+With these settings and the reset schedule, a handed-off channel at 45 dB-Hz
+must reach ``TRACK_LOCKED`` with PLL lock within 100 ms of its start and hold
+it, for every start within the acquisition's accuracy (code within a quarter
+chip, Doppler within 62.5 Hz of either sign, any carrier phase).
+
 Code loop
 ---------
 
 .. code-block:: text
 
    aid(r)    = (r * 2788940) >>> 32            2788940 = round(2^32 / 1540)
-   code_rate = (code_base + aid(carr_rate) + ((e_d * dll_k1) >>> 18)) mod 2^32
+   code_rate = (code_base + aid(carr_rate) + (((e_d * dll_k1) >>> 18) * 2^v)) mod 2^32
 
 ``aid`` is the carrier aiding (B1C carrier and chip rate differ by exactly
-1,540), using the new ``carr_rate`` of the same dump. ``code_base`` is set at
+1,540), using the new ``carr_rate`` of the same dump, and v is the DLL widening of the
+`Pull-in schedule`_ (0 outside it). ``code_base`` is set at
 INIT and never changes in closed-loop tracking, so the DLL is first order
 around the aided rate. For a DLL noise bandwidth B\ :sub:`d` and a
 discriminator slope K\ :sub:`d` (e\ :sub:`d` / 2^15 per chip of error),
@@ -445,12 +563,13 @@ to it at every live dump, with M\ :sub:`2` as in the carrier loop.
 
 .. code-block:: text
 
-   subc_ofs' = (subc_ofs + ((e_s * sll_k1 * M2) >>> 4)) mod 2^32     (signed)
+   subc_ofs' = (subc_ofs + ((e_s * sll_k1 * M2 * 2^u) >>> 4)) mod 2^32     (signed)
 
 For an SLL noise bandwidth B\ :sub:`s` and a discriminator slope K\ :sub:`s`
 (e\ :sub:`s` / 2^15 per chip of subcarrier error), ``sll_k1`` = 4 B\ :sub:`s`
 T 2^21 / K\ :sub:`s` with T = 0.001 s. With ``sll_k1`` = 0 the offset stays at
-0 and no side-peak step can happen.
+0 and no side-peak step can happen. u is the SLL widening of the
+`Pull-in schedule`_ on a 1 ms dump in ``TRACK_PULL_IN``, and 0 otherwise.
 
 Side-peak recovery then looks at the new offset. The count is
 ``side_count`` in the row, and N is the lock-detector limit below.

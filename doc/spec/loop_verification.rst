@@ -86,6 +86,14 @@ Tests
        ``TRACK_LOCKED`` on a code epoch dump, and every later dump must be a
        full code period with ``ms_idx`` 9. The last ten dumps must have a
        carrier error under 0.05 cycle and a code error under 0.05 chip.
+   * - ``loop_pullin_bound``
+     - 24 channels start at 45 dB-Hz with the reset handoff settings and pull-in
+       schedule, in two rounds of 12. Their Doppler errors are spread evenly from
+       -62.5 to 62.5 Hz and their code errors from -0.25 to 0.25 chip, with a
+       random carrier phase. Each must reach ``TRACK_LOCKED`` with PLL lock
+       within 100 ms of its start and stay in ``TRACK_LOCKED`` for the 200 ms
+       after it. ``+pullin_dumps``, ``+pullin_shift``, ``+pullin_dll_shift`` and
+       ``+pullin_sll_shift`` override the schedule.
    * - ``loop_lock_time``
      - Four channels start at 45 dB-Hz on the true code phase and rate with
        carrier phase errors of 0.2, -0.22, 0.24 and -0.17 cycle, and lock
@@ -219,8 +227,8 @@ testbench build and run scripts directly, not ``make test``.
      - 0
      - ``make test-loop_burst``
    * - PLL phase jitter, 10 ms
-     - 0.0229 rad
-     - 0.0244 rad
+     - 0.0239 rad
+     - 0.0259 rad
      -
      - ``make test-loop_jitter``
    * - Linearized theory (floating-point loop)
@@ -229,18 +237,18 @@ testbench build and run scripts directly, not ``make test``.
      -
      - ``make test-loop_jitter``
    * - PLL jitter over theory, 10 ms
-     - 1.12
-     - 1.11
+     - 1.16
+     - 1.18
      - at most 1.3
      - ``make test-loop_jitter``
    * - DLL code jitter (floating-point model)
-     - 0.00210 chip (0.00199 chip)
+     - 0.00243 chip (0.00199 chip)
      - 0.00199 chip (0.00200 chip)
      -
      - ``make test-loop_jitter``
    * - DLL jitter over the floating-point model
-     - 1.05
-     - 0.99
+     - 1.22
+     - 1.00
      - at most 1.3
      - ``make test-loop_jitter``
    * - PLL jitter with 20 ms coherent integration (theory)
@@ -263,6 +271,11 @@ testbench build and run scripts directly, not ``make test``.
      - 1.30 (1.297)
      - at most 1.3
      - ``make test-loop_jitter_coherent``
+   * - Worst lock time of a handoff start, seed amber (birch)
+     - 71.4 ms (77.8 ms)
+     - 67.8 ms (81.4 ms)
+     - 100 ms, held for 200 ms
+     - ``make test-loop_pullin_bound``
    * - Worst ``coherent_disc`` error against the testbench sum
      - 1 LSB (319 sums)
      - 1 LSB (368 sums)

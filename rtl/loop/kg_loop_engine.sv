@@ -18,6 +18,7 @@ module kg_loop_engine
            kg_stream_if.source  sync_reqs,
            kg_stream_if.sink    sync_results,
     input  loop_global_cfg_t    cfg,
+    input  loop_pullin_cfg_t    pullin_cfg,
     output loop_status_t        status,
     output logic                loss_event_pulse,
     output logic                sync_event
@@ -440,6 +441,7 @@ module kg_loop_engine
       .dump                (item[3].dump),
       .sync_result         (item[3].sync),
       .global_cfg          (cfg),
+      .pullin_cfg          (pullin_cfg),
       .pll_disc            (pll_disc),
       .prompt_angle        (prompt_angle_track),
       .coherent_angle      (coherent_angle_track),

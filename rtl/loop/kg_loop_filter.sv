@@ -2,40 +2,44 @@
 
 module kg_loop_filter
   import kg_pkg::*;
+  import kg_csr_pkg::*;
+  import kg_loop_pkg::*;
 #(
     parameter  int ACC_W    = 56,
     localparam int DISC_W   = 16,
     localparam int EPOCHS_W = 4
 ) (
-    input  logic                                clk,
+    input  logic                                  clk,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Strobes are shared by every update module, and the filter needs only its own coefficients
-    input  logic        [                 15:0] step,
-    input  loop_cfg_t                           cfg,
+    // Strobes are shared by every update module, and the filter needs only its own coefficients. The SLL
+    // widening is applied by the tracking step.
+    input  logic          [                 15:0] step,
+    input  loop_cfg_t                             cfg,
+    input  pullin_widen_t                         widen,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic signed [           DISC_W-1:0] pll_error,
-    input  logic signed [           DISC_W-1:0] fll_disc,
-    input  logic signed [           DISC_W-1:0] quotient,
-    input  logic                                fll_on,
-    input  logic        [  COEF_W+EPOCHS_W-1:0] freq_coef,
-    input  logic        [COEF_W+2*EPOCHS_W-1:0] accel_coef,
-    input  logic                                long_dump,
-    input  logic                                hold,
-    input  logic signed [      CARR_RATE_W-1:0] held_rate,
-    input  logic                                stream,
-    input  logic        [      CODE_RATE_W-1:0] stream_code_rate,
-    input  logic signed [            ACC_W-1:0] acc_freq,
-    input  logic signed [            ACC_W-1:0] acc_accel,
-    input  logic        [      CODE_RATE_W-1:0] code_base,
-    input  logic                                init,
-    input  logic signed [      CARR_RATE_W-1:0] init_carr_rate,
-    input  logic        [      CODE_RATE_W-1:0] init_code_rate,
-    output logic signed [            ACC_W-1:0] acc_freq_next,
-    output logic signed [            ACC_W-1:0] acc_accel_next,
-    output logic signed [      CARR_RATE_W-1:0] carr_rate,
-    output logic signed [      DISC_W+COEF_W:0] prop_product,
-    output logic        [      CODE_RATE_W-1:0] code_rate,
-    output logic        [      CODE_RATE_W-1:0] code_base_init
+    input  logic signed   [           DISC_W-1:0] pll_error,
+    input  logic signed   [           DISC_W-1:0] fll_disc,
+    input  logic signed   [           DISC_W-1:0] quotient,
+    input  logic                                  fll_on,
+    input  logic          [  COEF_W+EPOCHS_W-1:0] freq_coef,
+    input  logic          [COEF_W+2*EPOCHS_W-1:0] accel_coef,
+    input  logic                                  long_dump,
+    input  logic                                  hold,
+    input  logic signed   [      CARR_RATE_W-1:0] held_rate,
+    input  logic                                  stream,
+    input  logic          [      CODE_RATE_W-1:0] stream_code_rate,
+    input  logic signed   [            ACC_W-1:0] acc_freq,
+    input  logic signed   [            ACC_W-1:0] acc_accel,
+    input  logic          [      CODE_RATE_W-1:0] code_base,
+    input  logic                                  init,
+    input  logic signed   [      CARR_RATE_W-1:0] init_carr_rate,
+    input  logic          [      CODE_RATE_W-1:0] init_code_rate,
+    output logic signed   [            ACC_W-1:0] acc_freq_next,
+    output logic signed   [            ACC_W-1:0] acc_accel_next,
+    output logic signed   [      CARR_RATE_W-1:0] carr_rate,
+    output logic signed   [    DISC_W+COEF_W+2:0] prop_product,
+    output logic          [      CODE_RATE_W-1:0] code_rate,
+    output logic          [      CODE_RATE_W-1:0] code_base_init
 );
 
   localparam int PROD_W = DISC_W + COEF_W + 1;
@@ -61,8 +65,10 @@ module kg_loop_filter
   logic signed [DISC_W+COEF_W+EPOCHS_W:0] pll_freq;
   logic signed [DISC_W+COEF_W+2*EPOCHS_W-SPLIT_W:0] pll_accel_upper;
   logic signed [DISC_W+SPLIT_W:0] pll_accel_lower;
-  logic signed [PROD_W-1:0] fll_freq;
-  logic signed [PROD_W-1:0] fll_accel;
+  logic [COEF_W+PULLIN_SHIFT_MAX-1:0] fll_freq_coef;
+  logic [COEF_W+2*PULLIN_SHIFT_MAX-1:0] fll_accel_coef;
+  logic signed [PROD_W+PULLIN_SHIFT_MAX-1:0] fll_freq;
+  logic signed [PROD_W+2*PULLIN_SHIFT_MAX-1:0] fll_accel;
   logic signed [ACC_W-1:0] pll_freq_scaled;
   logic signed [SCALED_PART_W-1:0] pll_accel_upper_scaled;
   logic signed [SCALED_PART_W-1:0] pll_accel_lower_scaled;
@@ -88,6 +94,9 @@ module kg_loop_filter
   logic signed [ACC_W-1:0] pll_freq_wide;
   logic signed [SCALED_PART_W-1:0] pll_accel_upper_wide;
   logic signed [SCALED_PART_W-1:0] pll_accel_lower_wide;
+  logic [PULLIN_SHIFT_W-1:0] wide_shift;
+  logic [PULLIN_DLL_SHIFT_W-1:0] dll_left_shift;
+  logic [CODE_RATE_W-1:0] code_aided;
 
   assign fll_freq_wide = ACC_W'(fll_freq);
   assign fll_accel_wide = ACC_W'(fll_accel);
@@ -95,16 +104,21 @@ module kg_loop_filter
       (AID_SUM_W'(aid_low_upper) <<< SPLIT_W) + AID_SUM_W'(aid_low_lower);
   assign accel_into_freq = acc_accel_next >>> ACCEL_SHIFT;
 
-  assign prop_product = pll_prop;
-
   // Add the proportional path before rounding, because two truncations leave a dead band in a narrow loop
   assign rate_next = hold ? held_rate : CARR_RATE_W'((acc_freq_next + prop_term) >>> FREQ_FRAC_W);
 
+  assign wide_shift = widen.pll;
   assign pll_freq_wide = ACC_W'(pll_freq);
   assign pll_accel_upper_wide = SCALED_PART_W'(pll_accel_upper);
   assign pll_accel_lower_wide = SCALED_PART_W'(pll_accel_lower);
 
   always_ff @(posedge clk) begin
+    // Widen FLL coefficients early in pull-in
+    if (step[3]) begin
+      fll_freq_coef  <= (COEF_W + PULLIN_SHIFT_MAX)'(cfg.fll_k1) << wide_shift;
+      fll_accel_coef <= (COEF_W + 2 * PULLIN_SHIFT_MAX)'(cfg.fll_k2) << (2 * wide_shift);
+    end
+
     // Multiply PLL error, with coefficients already scaled by the coherent epochs. The acceleration
     // product is taken in two parts, because the full width misses the clock, and summed in the next step.
     if (step[3]) begin
@@ -114,27 +128,30 @@ module kg_loop_filter
       pll_accel_lower <= pll_error * $signed({1'b0, accel_coef[SPLIT_W-1:0]});
     end
 
-    // Multiply FLL error and scale the PLL terms to 10 ms dumps. The two acceleration parts are scaled
-    // apart and joined in the next step, so that the join and the scaling are not in one cycle.
+    // Multiply FLL error and scale the PLL terms to 10 ms dumps, or widen them early in pull-in. The two
+    // acceleration parts are scaled apart and joined in the next step, so that the join and the scaling are
+    // not in one cycle.
     if (step[4]) begin
-      pll_freq_scaled <= long_dump ? (pll_freq_wide <<< 3) + (pll_freq_wide <<< 1) : pll_freq_wide;
+      pll_freq_scaled <= long_dump ? (pll_freq_wide <<< 3) + (pll_freq_wide <<< 1) : pll_freq_wide <<< (2 * wide_shift);
       pll_accel_upper_scaled <= long_dump ? (pll_accel_upper_wide <<< 6) + (pll_accel_upper_wide <<< 5) +
-          (pll_accel_upper_wide <<< 2) : pll_accel_upper_wide;
+          (pll_accel_upper_wide <<< 2) : pll_accel_upper_wide <<< (3 * wide_shift);
       pll_accel_lower_scaled <= long_dump ? (pll_accel_lower_wide <<< 6) + (pll_accel_lower_wide <<< 5) +
-          (pll_accel_lower_wide <<< 2) : pll_accel_lower_wide;
+          (pll_accel_lower_wide <<< 2) : pll_accel_lower_wide <<< (3 * wide_shift);
       if (fll_on) begin
-        fll_freq  <= fll_disc * $signed({1'b0, cfg.fll_k1});
-        fll_accel <= fll_disc * $signed({1'b0, cfg.fll_k2});
+        fll_freq  <= fll_disc * $signed({1'b0, fll_freq_coef});
+        fll_accel <= fll_disc * $signed({1'b0, fll_accel_coef});
       end else begin
         fll_freq  <= '0;
         fll_accel <= '0;
       end
-      prop_term <= (ACC_W'(pll_prop) <<< (FREQ_FRAC_W - PROP_SHIFT)) + RATE_HALF_LSB;
+      prop_term <= (ACC_W'(pll_prop) <<< (FREQ_FRAC_W - PROP_SHIFT + 32'(wide_shift))) + RATE_HALF_LSB;
+      prop_product <= (DISC_W + COEF_W + 3)'(pll_prop) <<< wide_shift;
+      dll_left_shift <= widen.dll;
     end
 
     // Sum the integrator inputs
     if (step[5]) begin
-      freq_step  <= pll_freq_scaled + (fll_freq_wide <<< FLL_SHIFT);
+      freq_step <= pll_freq_scaled + (fll_freq_wide <<< FLL_SHIFT);
       accel_step <= (ACC_W'(pll_accel_upper_scaled) <<< SPLIT_W) + ACC_W'(pll_accel_lower_scaled) +
           (fll_accel_wide <<< FLL_SHIFT);
     end
@@ -192,14 +209,16 @@ module kg_loop_filter
       code_base_init <= (init ? init_code_rate : stream_code_rate) - CODE_RATE_W'(aid);
     end
 
-    // Multiply DLL error as the divider delivers it
+    // Multiply DLL error as the divider delivers it, and add the aiding to the base
     if (step[13]) begin
       dll_product <= quotient * $signed({1'b0, cfg.dll_k1});
+      code_aided  <= code_base + CODE_RATE_W'(aid);
     end
 
-    // Form the code rate
+    // Form the code rate. A pull-in dump widens the DLL after the fixed shift, because a variable shift of
+    // the product keeps its low bits and slows the multiplier.
     if (step[14]) begin
-      code_rate <= code_base + CODE_RATE_W'(aid) + CODE_RATE_W'(dll_product >>> DLL_SHIFT);
+      code_rate <= code_aided + (CODE_RATE_W'(dll_product >>> DLL_SHIFT) << dll_left_shift);
       if (stream) code_rate <= stream_code_rate;
     end
   end

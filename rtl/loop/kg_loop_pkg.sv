@@ -3,9 +3,30 @@
 package kg_loop_pkg;
 
   import kg_pkg::*;
+  import kg_csr_pkg::*;
+  import kg_build_pkg::*;
 
   localparam int COHERENT_W = TAP_W + 4;
   localparam int COHERENT_MAX_EPOCHS = 10;
+
+  // Widening of one dump
+  typedef struct packed {
+    logic [PULLIN_SHIFT_W-1:0]     pll;
+    logic [PULLIN_DLL_SHIFT_W-1:0] dll;
+    logic [PULLIN_SLL_SHIFT_W-1:0] sll;
+  } pullin_widen_t;
+
+  // Widen the PLL and FLL for the first pull-in dumps, 3 read as 2, and the DLL and SLL for all of pull-in
+  function automatic pullin_widen_t pullin_widen(input loop_pullin_cfg_t cfg, input logic pull_in,
+                                                 input logic [9:0] pull_count);
+    pullin_widen = '0;
+    if (!pull_in) return pullin_widen;
+    pullin_widen.dll = cfg.dll_shift;
+    pullin_widen.sll = cfg.sll_shift;
+    if (pull_count >= 10'(cfg.dumps)) return pullin_widen;
+    if (cfg.shift > PULLIN_SHIFT_W'(PULLIN_SHIFT_MAX)) pullin_widen.pll = PULLIN_SHIFT_W'(PULLIN_SHIFT_MAX);
+    else pullin_widen.pll = cfg.shift;
+  endfunction
 
   // Secondary-code synchronization of one channel
   typedef enum logic [1:0] {

@@ -2,6 +2,7 @@
 
 module kg_loop_track
   import kg_pkg::*;
+  import kg_csr_pkg::loop_pullin_cfg_t;
   import kg_build_pkg::*;
   import kg_loop_pkg::*;
 #(
@@ -20,6 +21,7 @@ module kg_loop_track
     input  dump_event_t                                    dump,
     input  sync_result_t                                   sync_result,
     input  kg_csr_pkg::loop_global_cfg_t                   global_cfg,
+    input  loop_pullin_cfg_t                               pullin_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic signed                  [     DISC_W-1:0] pll_disc,
     input  logic                         [     DISC_W-1:0] prompt_angle,
@@ -76,7 +78,7 @@ module kg_loop_track
   localparam int SLL_PART_W = DISC_W + SLL_SPLIT_W + 1;
   localparam logic signed [SUBC_OFS_W-1:0] QUARTER_PERIOD = 32'sh4000_0000;
   localparam logic signed [SUBC_OFS_W-1:0] HALF_PERIOD = 32'sh8000_0000;
-  localparam int PROP_W = DISC_W + COEF_W + 1;
+  localparam int PROP_W = DISC_W + COEF_W + 3;
   localparam int PUSH_W = PROP_W + 16;
   localparam int PUSH_SHIFT = 32;
   localparam logic [15:0] SAMPLES_PER_MS = 16'(SAMPLE_RATE_HZ / 1000);
@@ -187,13 +189,12 @@ module kg_loop_track
   logic [CN0_W-1:0] cn0;
   logic signed [SLL_PART_W-1:0] sll_upper;
   logic signed [SLL_PART_W-1:0] sll_lower;
-  logic signed [SLL_PROD_W-1:0] sll_upper_wide;
-  logic signed [SLL_PROD_W-1:0] sll_lower_wide;
   logic signed [SLL_PROD_W-1:0] sll_terms[4];
   logic signed [SUBC_OFS_W-1:0] subc_ofs_next;
   logic signed [SUBC_OFS_W-1:0] subc_ofs_stepped;
   logic [COUNT_W-1:0] side_count_next;
   logic side_step;
+  pullin_widen_t widen;
   logic lock_polarity;
   logic polarity_next;
   logic is_rates;
@@ -281,6 +282,7 @@ module kg_loop_track
       .quotient        (quotient),
       .cfg             (row.cfg),
       .fll_on          (row.state == TRACK_PULL_IN),
+      .widen           (widen),
       .freq_coef       (freq_coef),
       .accel_coef      (accel_coef),
       .long_dump       (!row.sub_dump),
@@ -590,12 +592,12 @@ module kg_loop_track
   end
 
   assign data_polarized = row.polarity ? -data_i : data_i;
-  assign sll_upper_wide = SLL_PROD_W'(sll_upper);
-  assign sll_lower_wide = SLL_PROD_W'(sll_lower);
-  assign sll_terms[0] = row.sub_dump ? sll_upper_wide <<< SLL_SPLIT_W : sll_upper_wide <<< (SLL_SPLIT_W + 3);
-  assign sll_terms[1] = row.sub_dump ? '0 : sll_upper_wide <<< (SLL_SPLIT_W + 1);
-  assign sll_terms[2] = row.sub_dump ? sll_lower_wide : sll_lower_wide <<< 3;
-  assign sll_terms[3] = row.sub_dump ? '0 : sll_lower_wide <<< 1;
+  assign widen = pullin_widen(pullin_cfg, row.state == TRACK_PULL_IN, row.pull_count);
+  assign sll_terms[0] = row.sub_dump ? SLL_PROD_W'(sll_upper) <<< (SLL_SPLIT_W + 32'(widen.sll)) :
+      SLL_PROD_W'(sll_upper) <<< (SLL_SPLIT_W + 3);
+  assign sll_terms[1] = row.sub_dump ? '0 : SLL_PROD_W'(sll_upper) <<< (SLL_SPLIT_W + 1);
+  assign sll_terms[2] = row.sub_dump ? SLL_PROD_W'(sll_lower) <<< widen.sll : SLL_PROD_W'(sll_lower) <<< 3;
+  assign sll_terms[3] = row.sub_dump ? '0 : SLL_PROD_W'(sll_lower) <<< 1;
   assign phase_step = pll_disc[DISC_W-2:0] - row.prev_disc[DISC_W-2:0];
   assign average_shift = row.sub_dump ? AVERAGE_SHIFT_SHORT : AVERAGE_SHIFT_LONG;
   assign pll_error_step = $signed({1'b0, pll_error} - {1'b0, row.pll_error_average});

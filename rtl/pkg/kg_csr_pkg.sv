@@ -86,6 +86,40 @@ package kg_csr_pkg;
     logic [COUNT_W-1:0] stale_count;
   } lane_status_t;
 
+  // Pull-in schedule of the loop engine
+  localparam int PULLIN_DUMPS_W = 8;
+  localparam int PULLIN_SHIFT_W = 2;
+  localparam int PULLIN_SHIFT_MAX = 2;
+  localparam int PULLIN_DLL_SHIFT_W = 3;
+  localparam int PULLIN_SLL_SHIFT_W = 2;
+
+  // Fields in the bit order of LOOP_PULLIN
+  typedef struct packed {
+    logic [PULLIN_SLL_SHIFT_W-1:0] sll_shift;
+    logic [PULLIN_DLL_SHIFT_W-1:0] dll_shift;
+    logic [PULLIN_SHIFT_W-1:0]     shift;
+    logic [PULLIN_DUMPS_W-1:0]     dumps;
+  } loop_pullin_cfg_t;
+
+  localparam loop_pullin_cfg_t PULLIN_DEFAULT = '{sll_shift: 2'd3, dll_shift: 3'd3, shift: 2'd1, dumps: 8'd45};
+
+  // Handoff loop settings after reset: PLL 10 Hz, first-order FLL 20 Hz, DLL 0.5 Hz and SLL 10 Hz at spacings
+  // of 32, lock count 10 and 30 dB-Hz
+  localparam loop_cfg_t HANDOFF_LOOP_DEFAULT = '{
+      pll_k1: REAL_IF_INPUT ? 16'd8027 : 16'd3211,
+      pll_k2: REAL_IF_INPUT ? 16'd12006 : 16'd4802,
+      pll_k3: REAL_IF_INPUT ? 16'd17808 : 16'd7123,
+      fll_k1: REAL_IF_INPUT ? 16'd14001 : 16'd5600,
+      fll_k2: 16'd0,
+      dll_k1: REAL_IF_INPUT ? 16'd3673 : 16'd1469,
+      sll_k1: 16'd10485,
+      coherent_epochs: 4'd1,
+      lock_count: 8'd10,
+      cn0_lock_min: CN0_W'(30 * 256),
+      reacquire: 1'b0,
+      stream_mode: 1'b0
+  };
+
   // Loop engine
   typedef struct packed {
     logic [15:0]             apply_delay;
@@ -93,6 +127,7 @@ package kg_csr_pkg;
     logic [SYNC_COUNT_W-1:0] sync_signs;
     logic [SYNC_COUNT_W-1:0] sync_threshold;
     logic [SYNC_COUNT_W-1:0] sync_margin;
+    loop_pullin_cfg_t        pullin;
   } loop_global_cfg_t;
 
   typedef struct packed {

@@ -83,7 +83,7 @@ module kg_sec_sync
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the score limits of the loop settings are used here
   logic unused_inputs;
-  assign unused_inputs = ^{queue_level, cfg.apply_delay, cfg.sync_enable, cfg.sync_signs};
+  assign unused_inputs = ^{queue_level, cfg.apply_delay, cfg.sync_enable, cfg.sync_signs, cfg.pullin};
   /* verilator lint_on UNUSEDSIGNAL */
 
   kg_sync_fifo #(

@@ -81,6 +81,7 @@ module kg_loop_tb_env;
   kg_stream_if #(.T(sync_req_t)) sync_reqs ();
   kg_stream_if #(.T(sync_result_t)) sync_results ();
   loop_global_cfg_t cfg;
+  kg_csr_pkg::loop_pullin_cfg_t pullin_cfg;
   loop_status_t status;
   logic loss_event_pulse;
   logic sync_event;
@@ -98,6 +99,7 @@ module kg_loop_tb_env;
       .sync_reqs(sync_reqs),
       .sync_results(sync_results),
       .cfg(cfg),
+      .pullin_cfg(pullin_cfg),
       .status(status),
       .loss_event_pulse(loss_event_pulse),
       .sync_event(sync_event)
@@ -347,6 +349,7 @@ module kg_loop_tb_env;
     cfg.sync_signs = 8'd64;
     cfg.sync_threshold = 8'd56;
     cfg.sync_margin = 8'd16;
+    pullin_cfg = '0;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       coherent_i[ch] = 0.0;
       coherent_q[ch] = 0.0;
@@ -808,6 +811,10 @@ module kg_loop_tb_env;
     facts.apply_delay = int'(cfg.apply_delay);
     facts.sync_enable = cfg.sync_enable;
     facts.sync_signs = int'(cfg.sync_signs);
+    facts.pullin_dumps = int'(pullin_cfg.dumps);
+    facts.pullin_shift = (pullin_cfg.shift > 2'd2) ? 2 : int'(pullin_cfg.shift);
+    facts.pullin_dll_shift = int'(pullin_cfg.dll_shift);
+    facts.pullin_sll_shift = int'(pullin_cfg.sll_shift);
     facts.channel = ch;
     return facts;
   endfunction
@@ -945,11 +952,12 @@ module kg_loop_tb_env;
 
   // One line per checked dump for offline study
   function automatic void trace_dump(int ch, dump_entry_t entry);
-    $fdisplay(trace_file, "%0d %0d %0d %0d %.6f %.6f %0d %0d %0d %0d %0d %0d %0d %0d %0d", ch, entry.sample,
+    $fdisplay(trace_file, "%0d %0d %0d %0d %.6f %.6f %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", ch, entry.sample,
               entry.interval, entry.epoch, entry.code_error, entry.carrier_error, int'(entry.record.pll_disc),
               int'(entry.record.fll_disc), int'(entry.record.dll_disc), int'(entry.record.cn0),
               int'(entry.record.track_state), int'(entry.record.flags), int'(entry.record.carr_rate),
-              int'(entry.record.soft_symbol), int'(entry.record.coherent_disc));
+              int'(entry.record.soft_symbol), int'(entry.record.coherent_disc), int'(entry.record.sll_disc),
+              int'(entry.record.subc_ofs));
   endfunction
 
   // Run the reference over every item of the channel that is complete

@@ -618,6 +618,10 @@ package kg_loop_tb_pkg;
     int             apply_delay;
     bit             sync_enable;
     int             sync_signs;
+    int             pullin_dumps;
+    int             pullin_shift;
+    int             pullin_dll_shift;
+    int             pullin_sll_shift;
     int             channel;
   } loop_dump_facts_t;
 
@@ -833,10 +837,13 @@ package kg_loop_tb_pkg;
       longint       m2;
       longint       m3;
       longint       p1;
+      int           widen;
       longint       p2;
       longint       p3;
       int           carr_rate;
       int           dll_term;
+      int           dll_widen;
+      int           sll_widen;
       bit           switching;
       int           signed_data;
       longint       offset;
@@ -892,12 +899,13 @@ package kg_loop_tb_pkg;
       predicted.apply_sample = (stream && host_due && host_lead > 0) ? next_sample : base_apply;
 
       // Carrier filter
-      p1 = longint'(loop_error) * longint'(cfg.pll_k1);
-      p2 = longint'(loop_error) * longint'(cfg.pll_k2) * m2;
-      p3 = longint'(loop_error) * longint'(cfg.pll_k3) * m3;
+      widen = (state == TRACK_PULL_IN && live_dumps <= facts.pullin_dumps) ? facts.pullin_shift : 0;
+      p1 = longint'(loop_error) * longint'(cfg.pll_k1) * (64'sd1 <<< widen);
+      p2 = longint'(loop_error) * longint'(cfg.pll_k2) * m2 * (64'sd1 <<< (2 * widen));
+      p3 = longint'(loop_error) * longint'(cfg.pll_k3) * m3 * (64'sd1 <<< (3 * widen));
       if (fll_on) begin
-        p2 += longint'(fll_disc) * longint'(cfg.fll_k1) * 256;
-        p3 += longint'(fll_disc) * longint'(cfg.fll_k2) * 256;
+        p2 += longint'(fll_disc) * longint'(cfg.fll_k1) * 256 * (64'sd1 <<< widen);
+        p3 += longint'(fll_disc) * longint'(cfg.fll_k2) * 256 * (64'sd1 <<< (2 * widen));
       end
       if (hold) begin
         carr_rate = stream ? force_carr : carr_rate_held;
@@ -907,8 +915,9 @@ package kg_loop_tb_pkg;
         carr_rate = int'((acc_freq + (p1 <<< 8) + (64'sd1 <<< 23)) >>> 24);
       end
 
-      // Code filter
-      dll_term = int'((longint'(dll_disc) * longint'(cfg.dll_k1)) >>> 18);
+      // Code filter, widened through pull-in
+      dll_widen = (state == TRACK_PULL_IN) ? facts.pullin_dll_shift : 0;
+      dll_term = int'(((longint'(dll_disc) * longint'(cfg.dll_k1)) >>> 18) <<< dll_widen);
       predicted.update.code_rate = stream ? force_code : code_base + int'(aid(carr_rate)) + dll_term;
       predicted.update.carr_rate = carr_rate;
       if (stream) begin
@@ -958,7 +967,9 @@ package kg_loop_tb_pkg;
 
       // Subcarrier loop and side-peak recovery
       stepped = 1'b0;
-      offset  = longint'(subc_ofs) + ((longint'(sll_disc) * longint'(cfg.sll_k1) * (sub_dump ? 1 : 10)) >>> 4);
+      sll_widen = (state == TRACK_PULL_IN && sub_dump) ? facts.pullin_sll_shift : 0;
+      offset = longint'(subc_ofs) +
+          ((longint'(sll_disc) * longint'(cfg.sll_k1) * (sub_dump ? 1 : 10) * (64'sd1 <<< sll_widen)) >>> 4);
       if (!stream) subc_ofs = int'(offset);
       limit = (cfg.lock_count == 0) ? 1 : int'(cfg.lock_count);
       if (!stream && (subc_ofs > 32'sh4000_0000 || subc_ofs < -32'sh4000_0000)) begin

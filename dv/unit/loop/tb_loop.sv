@@ -25,13 +25,14 @@ module tb_loop;
   `include "loop_coherent.svh"
   `include "loop_stream.svh"
   `include "loop_jitter_coherent.svh"
+  `include "loop_pullin_bound.svh"
 
   // Stop when +test names no test of this testbench
   initial begin
     case (kg_tb_test_pkg::test_name())
       "loop_pullin", "loop_lock_time", "loop_loss", "loop_burst", "loop_restart", "loop_costas", "loop_reset", "loop_edges",
           "loop_sidepeak", "loop_jitter", "loop_sync", "loop_sync_gen", "loop_coherent", "loop_stream",
-          "loop_jitter_coherent":
+          "loop_jitter_coherent", "loop_pullin_bound":
       ;
       default: $fatal(1, "tb_loop: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase

@@ -11,6 +11,10 @@ TESTS += loop_pullin
 loop_pullin_BENCH := loop
 loop_pullin_SEEDS := amber birch
 
+TESTS += loop_pullin_bound
+loop_pullin_bound_BENCH := loop
+loop_pullin_bound_SEEDS := amber birch
+
 TESTS += loop_lock_time
 loop_lock_time_BENCH := loop
 loop_lock_time_SEEDS := amber birch
