@@ -241,16 +241,25 @@ and the outcome. Where the order is free, the table says so.
        retry count. A waiting request is never searched, and a channel stopped during its search, or
        while its search job waits for the engine, is never restarted or searched again. The search
        result is stale and is only reported as a ``RESULT`` event.
-   * - Events from the result, loss and decision sources in one cycle
+   * - Events from the loss, decision, result and notch sources in one cycle
      - Each source has a one-event holding register, and the holding registers enter the event queue one
-       per cycle, losses first. A loss or decision event that finds its holding register full is dropped
-       and counted in ``MGR_EVENTS.DROP_COUNT``. A search result waits in the acquisition engine until
-       the result holding register is free.
+       per cycle, losses first, then decisions, results and notch events. A loss or decision event that
+       finds its holding register full is dropped and counted in ``MGR_EVENTS.DROP_COUNT``. A search
+       result waits in the acquisition engine, and a notch event in the front end's queue, until its
+       holding register is free. A search result and a notch event that reach their holding registers in
+       one cycle enter the queue in two cycles, the result first.
    * - ``EVENT_POP`` and a new event in one cycle
      - The pop drops the oldest event, and the event window shows the next one from the following
        cycle. An event that reaches a full queue is dropped and counted in ``MGR_EVENTS.DROP_COUNT``,
        also in the cycle of a pop, because the pop frees its entry only from the next cycle. Every
-       event that enters the queue sets ``IRQ_STATUS.MGR_EVENT``.
+       event that enters the queue sets ``IRQ_STATUS.MGR_EVENT``, and a notch event sets
+       ``IRQ_STATUS.NOTCH`` in the same cycle. A dropped event sets neither bit.
+   * - Notch event dropped in the front end and a drop at the manager in one cycle
+     - Both are counted, so ``MGR_EVENTS.DROP_COUNT`` can rise by up to four in one cycle, and it
+       saturates at 65,535.
+   * - Measurement epoch on a sample next to a change of the notch flag
+     - The record's ``notch`` bit is the flag of the channel's antenna for the epoch sample itself, as
+       driven with that sample on the slot bus. Every channel of the epoch is read from the same sample.
    * - A job choosing its snapshot bank and a hint for another antenna
      - The job's antenna decides what the capturing bank captures while the job chooses its bank. The
        hint decides it at all other times.

@@ -37,12 +37,14 @@ module kg_chan_mgr_formal
   kg_stream_if #(.T(loss_event_t)) loss_events ();
   kg_stream_if #(.T(acq_job_t)) acq_jobs ();
   kg_stream_if #(.T(acq_result_t)) acq_results ();
+  kg_notch_if notch ();
 
   acq_hint_t                   acq_hint;
   mgr_status_t                 status;
   logic                        cmd_error_event;
   logic                        job_refused_event;
   logic                        mgr_event;
+  logic                        notch_event;
   logic                        started = 1'b0;
   logic     [NUM_CHANNELS-1:0] lost;
   logic     [     WAIT_W-1:0] wait_picks [NUM_CHANNELS];
@@ -51,6 +53,10 @@ module kg_chan_mgr_formal
   assign slot.sample_n       = sample_n;
   assign slot.sample         = '0;
   assign slot.cycle          = '0;
+  assign slot.notch_flag     = '0;
+  assign notch.valid         = 1'b0;
+  assign notch.event_data    = '0;
+  assign notch.drop          = 1'b0;
   assign host_cmds.valid     = host_cmd_valid;
   assign host_cmds.data      = host_cmd;
   assign host_jobs.valid     = host_job_valid;
@@ -76,13 +82,15 @@ module kg_chan_mgr_formal
       .acq_hint         (acq_hint),
       .acq_banks        (acq_banks),
       .acq_results      (acq_results),
+      .notch            (notch),
       .handoff_cfg      (handoff_cfg),
       .reacq_cfg        (reacq_cfg),
       .event_pop        (event_pop),
       .status           (status),
       .cmd_error_event  (cmd_error_event),
       .job_refused_event(job_refused_event),
-      .mgr_event        (mgr_event)
+      .mgr_event        (mgr_event),
+      .notch_event      (notch_event)
   );
 
   // Start in reset

@@ -37,6 +37,10 @@ module kg_chan_mgr_unit
     input  logic                               acq_results_valid,
     input  acq_result_t                        acq_results_data,
     output logic                               acq_results_ready,
+    input  logic                               notch_valid,
+    input  notch_event_t                       notch_data,
+    input  logic                               notch_drop,
+    output logic                               notch_ready,
     input  handoff_cfg_t                       handoff_cfg,
     input  reacq_cfg_t                         reacq_cfg,
     input  acq_banks_t                         acq_banks,
@@ -44,7 +48,8 @@ module kg_chan_mgr_unit
     output mgr_status_t                        status,
     output logic                               cmd_error_event,
     output logic                               job_refused_event,
-    output logic                               mgr_event
+    output logic                               mgr_event,
+    output logic                               notch_event
 );
 
   // Register every port, so timing shows only paths that start and end on registers
@@ -56,6 +61,7 @@ module kg_chan_mgr_unit
   kg_stream_if #(.T(loss_event_t)) loss_events ();
   kg_stream_if #(.T(acq_job_t)) acq_jobs ();
   kg_stream_if #(.T(acq_result_t)) acq_results ();
+  kg_notch_if notch ();
   acq_hint_t hint;
   handoff_cfg_t handoff_cfg_q;
   reacq_cfg_t reacq_cfg_q;
@@ -65,6 +71,7 @@ module kg_chan_mgr_unit
   logic cmd_error_d;
   logic job_refused_d;
   logic mgr_event_d;
+  logic notch_event_d;
 
   // Take the inputs
   always_ff @(posedge clk) begin
@@ -72,6 +79,7 @@ module kg_chan_mgr_unit
     slot.sample_n <= slot_sample_n;
     slot.sample <= slot_sample;
     slot.cycle <= slot_cycle;
+    slot.notch_flag <= '0;
     host_cmds.valid <= host_cmds_valid;
     host_cmds.data <= host_cmds_data;
     host_jobs.valid <= host_jobs_valid;
@@ -83,6 +91,9 @@ module kg_chan_mgr_unit
     acq_jobs.ready <= acq_jobs_ready;
     acq_results.valid <= acq_results_valid;
     acq_results.data <= acq_results_data;
+    notch.valid <= notch_valid;
+    notch.event_data <= notch_data;
+    notch.drop <= notch_drop;
     handoff_cfg_q <= handoff_cfg;
     reacq_cfg_q <= reacq_cfg;
     acq_banks_q <= acq_banks;
@@ -101,6 +112,7 @@ module kg_chan_mgr_unit
       .acq_jobs         (acq_jobs.source),
       .acq_hint         (hint),
       .acq_results      (acq_results.sink),
+      .notch            (notch.sink),
       .handoff_cfg      (handoff_cfg_q),
       .reacq_cfg        (reacq_cfg_q),
       .acq_banks        (acq_banks_q),
@@ -108,7 +120,8 @@ module kg_chan_mgr_unit
       .status           (status_d),
       .cmd_error_event  (cmd_error_d),
       .job_refused_event(job_refused_d),
-      .mgr_event        (mgr_event_d)
+      .mgr_event        (mgr_event_d),
+      .notch_event      (notch_event_d)
   );
 
   // Drive the outputs
@@ -128,10 +141,12 @@ module kg_chan_mgr_unit
     acq_jobs_data <= acq_jobs.data;
     acq_hint <= hint;
     acq_results_ready <= acq_results.ready;
+    notch_ready <= notch.ready;
     status <= status_d;
     cmd_error_event <= cmd_error_d;
     job_refused_event <= job_refused_d;
     mgr_event <= mgr_event_d;
+    notch_event <= notch_event_d;
   end
 
 endmodule

@@ -426,8 +426,8 @@ Measurement record (``meas_record_t``)
      - 31:0
      - ``sample_lo``
    * - 3
-     - 15:0, 19:16, 23:20, 24
-     - ``sample_hi``, ``ms_idx``, ``track_state``, ``antenna``
+     - 15:0, 19:16, 23:20, 24, 25
+     - ``sample_hi``, ``ms_idx``, ``track_state``, ``antenna``, ``notch``
    * - 4
      - 13:0, 26:16
      - ``chip_idx``, ``sec_idx``

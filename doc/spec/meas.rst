@@ -22,7 +22,7 @@ Ports
      - Core clock and synchronous active-low core reset
    * - ``slot``
      - ``kg_slot_if.sink``
-     - Sample slot bus. Only ``slot_start`` and ``sample_n`` are used
+     - Sample slot bus. Only ``slot_start``, ``sample_n`` and ``notch_flag`` are used
    * - ``capture``
      - ``kg_capture_if.latch``
      - Arm, done and read-back port to the lanes
@@ -175,6 +175,10 @@ the DMA writes the entry as four 128-bit beats with beat 0 holding bits 127:0
      - 24
      - ``antenna``
      - ``state.antenna``
+   * - 3
+     - 25
+     - ``notch``
+     - ``slot.notch_flag[state.antenna]`` of sample E
    * - 4
      - 13:0
      - ``chip_idx``
@@ -212,7 +216,7 @@ the DMA writes the entry as four 128-bit beats with beat 0 holding bits 127:0
      - ``cn0``
      - ``state.status.cn0``
 
-Every bit not listed (word 3 bits 31:25, word 4 bits 15:14 and 31:27, word 11
+Every bit not listed (word 3 bits 31:26, word 4 bits 15:14 and 31:27, word 11
 bits 31:16, and words 12 to 15) is zero.
 
 .. list-table::
@@ -240,9 +244,19 @@ bits 31:16, and words 12 to 15) is zero.
      - (none)
      - zero
 
-The record carries exactly what the lane returned. A code epoch on the
-measurement sample is resolved by the lane, which copies the state used for the
-sample before its advance.
+The record carries exactly what the lane returned, apart from the ``notch``
+bit. A code epoch on the measurement sample is resolved by the lane, which
+copies the state used for the sample before its advance.
+
+The latch takes the notch flags of every antenna from ``slot.notch_flag`` in the
+cycle after the ``slot_start`` of sample E, while E is armed, and keeps them
+until the next epoch. Each record then carries the flag of the antenna that its
+channel used at E, so every channel of an epoch sees the flags of the same
+sample. The front end sets the flag while the antenna notches and for
+``settle`` samples after its last notched sample (Adaptive notch filters, Record
+flag and events), so you can drop or deweight a measurement whose code and
+carrier may carry the notch's bias. A lite record of antenna 1, which does not
+exist there, has the bit clear.
 
 Reset
 -----

@@ -6,7 +6,8 @@ the acquisition engine to the channels. It holds the host's search jobs in a que
 the acquisition engine, and hands every passing result with the handoff flag to a channel, so a
 satellite is found, started in pull-in and tracked with no host arithmetic. It also carries out the
 host's channel commands, restarts channels that lose lock through narrow reacquisition searches,
-and reports results and channel events to the host through an event queue.
+and reports results, channel events and the notch events of the front end to the host through an
+event queue.
 
 Every command that changes a channel goes through one pipeline. The pipeline picks the sample at
 which the command applies in the lane, from a booking of the lane port that guarantees that no
@@ -31,6 +32,7 @@ port                   direction  description
 ``acq_hint``           out        antenna of the next job (``acq_hint_t``)
 ``acq_banks``          in         frozen window and capture of the engine (``acq_banks_t``)
 ``acq_results``        in         search results (``acq_result_t``)
+``notch``              in         notch events of the front end (``kg_notch_if``), with its drop pulse
 ``handoff_cfg``        in         spacings and loop settings of a channel started by a handoff
 ``reacq_cfg``          in         coarse bins, snapshots, power shift and thresholds of a
                                   reacquisition search
@@ -39,11 +41,13 @@ port                   direction  description
 ``cmd_error_event``    out        one-cycle pulse for every refused host command
 ``job_refused_event``  out        one-cycle pulse for every job pushed into a full queue
 ``mgr_event``          out        one-cycle pulse for every event that enters the event queue
+``notch_event``        out        one-cycle pulse for every notch event that enters the event queue
 =====================  =========  ==================================================================
 
 ``host_cmds.ready``, ``host_jobs.ready``, ``loss_events.ready`` and ``acq_results.ready`` are low in
 reset and in the first cycle after it, and ``acq_jobs.valid`` is low in reset. ``host_jobs.ready``
-and ``loss_events.ready`` are high at all other times.
+and ``loss_events.ready`` are high at all other times. ``notch.ready`` is low in reset and while the
+notch holding register is full.
 
 Channel state
 -------------
@@ -433,14 +437,27 @@ kind            code     when
 ``LOST``        2        a current loss of lock
 ``RELEASED``    3        the manager released a channel after a loss or a failed search
 ``NO_CHANNEL``  4        a passing handoff result found no channel to start
+``NOTCH``       5        a notch unit of the front end started or stopped notching
 ==============  =======  ===============================================================
 
-Each of the three sources (results, losses, decisions) has a one-event holding register, and the
-holding registers enter the queue one per cycle, losses first. A loss or decision event that finds
-its holding register full, and any event that reaches a full queue, is dropped and counted in
-``status.event_drop_count`` (16 bits, saturating). A result is never dropped at its holding
-register, because the manager takes no search result while that register is full. ``status.event_valid`` and
-``status.event_head`` show the oldest event in the same cycle, and ``event_pop`` drops it.
+Each of the four sources (losses, decisions, results and notch events) has a one-event holding
+register, and the holding registers enter the queue one per cycle in that order, losses first. A
+loss or decision event that finds its holding register full, and any event that reaches a full
+queue, is dropped and counted in ``status.event_drop_count`` (16 bits, saturating). A result or a
+notch event is never dropped at its holding register, because the manager takes none while that
+register is full, and the event waits in its source. Each ``notch.drop`` pulse, which marks a notch
+event that the front end dropped at its own queue, also adds one to the count. Up to four drops can
+be counted in one cycle. ``status.event_valid`` and ``status.event_head`` show the oldest event in
+the same cycle, and ``event_pop`` drops it.
+
+A notch event is put into the host format as it enters the queue. ``channel`` bit 0 holds the unit
+and bit 1 the antenna, ``gen`` bit 0 holds the new state (1 when the unit starts to notch),
+``result.n0`` holds the first sample in the new state, and every other bit is zero.
+
+``mgr_event`` pulses in the cycle after an event enters the queue, and ``notch_event`` pulses in the
+same cycle when that event is a notch event. The register file sets ``IRQ_STATUS.MGR_EVENT`` and
+``IRQ_STATUS.NOTCH`` from them, so every notch event that reaches the host window sets both bits. A
+notch event dropped at the full queue or in the front end sets neither bit.
 
 Status
 ------
@@ -566,6 +583,10 @@ test                    what it checks
 ``mgr_credit_full``     eight host STARTs to the channels of one lane, four commands in flight
                         and the host port held low until the lane takes the next START, then
                         every START in order, LOAD samples apart
+``mgr_notch_event``     a notch event of every unit, antenna and state in the host format, a
+                        result and a notch event reaching their holding registers in one cycle,
+                        notch events at a full queue and the front end's drop pulses counted,
+                        one ``notch_event`` pulse with each ``mgr_event`` pulse of a notch event
 ======================  ======================================================================
 
 The manager's timing is given under Timing. The shared reacquisition window with its retries came

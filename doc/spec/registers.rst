@@ -106,10 +106,12 @@ full queue is dropped, counts in ``MGR_JOBS.REFUSED_COUNT`` and sets ``IRQ_STATU
 The event window (``EVENT_HEAD`` to ``EVENT_NOISE``) shows the oldest event of the manager's event
 queue, read live. ``EVENT_HEAD.VALID`` tells whether there is one. You read the words you need and
 then write one to ``EVENT_POP`` bit 0, which drops the event, so the window shows the next one from
-the cycle after the pop. Every event that enters the queue sets ``IRQ_STATUS.MGR_EVENT``, and
-``MGR_EVENTS.DROP_COUNT`` counts the events lost to a full queue or a full holding register. The
-result words are meaningful for a ``RESULT`` event and zero for the other kinds. The kinds are
-listed in the channel manager's section.
+the cycle after the pop. Every event that enters the queue sets ``IRQ_STATUS.MGR_EVENT``, and a
+``NOTCH`` event sets ``IRQ_STATUS.NOTCH`` in the same cycle. ``MGR_EVENTS.DROP_COUNT`` counts the
+events lost to a full queue or a full holding register, and the notch events that the front end
+dropped. The result words are meaningful for a ``RESULT`` event. A ``NOTCH`` event gives its sample
+in ``EVENT_N0_LO`` and ``EVENT_N0_HI``, and every other result word is zero, as it is for the other
+kinds. The kinds are listed in the channel manager's section.
 
 Code phases are counted in quarter chips, q from 0 to 40,919. Code block b of ``JOB_BLOCKS`` holds
 the phases b × H to b × H + H − 1, where H is ``BUILD_SIZES.HYPOTHESES``, so the last block of a
@@ -215,6 +217,7 @@ offset  register       access  bits   field              reset       description
                                15     SEC_SYNC           0
                                16     MGR_EVENT          0
                                17     PPS                0
+                               18     NOTCH              0
 0x0024  IRQ_ENABLE     RW      0      SAMPLE_ERROR       0           Interrupt enable, same bit layout as IRQ_STATUS
                                1      REALIGN            0
                                2      CODEGEN_READY      0
@@ -233,6 +236,7 @@ offset  register       access  bits   field              reset       description
                                15     SEC_SYNC           0
                                16     MGR_EVENT          0
                                17     PPS                0
+                               18     NOTCH              0
 0x0028  CMD_COMMIT     WO      5:0    CHANNEL            0           Channel whose bank is sent
                                10:8   OP                 0           Command code (NOP 0, START 1, STOP 2, RELEASE 3, MOVE 4, LOOP 5)
                                11     RATES              0           With LOOP, send the bank's rates instead of its loop settings
@@ -271,6 +275,53 @@ offset  register        access  bits   field          reset  description
                                 31:16  Q              0
 ======  ==============  ======  =====  =============  =====  ===========================================================
 
+Adaptive notch, one block per antenna
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+There are 2 copies at 0x0180 + a x 0x40.
+The offsets below are those of copy 0.
+Antenna 1 reads zero and ignores writes in a one-antenna build.
+
+======  ===================  ======  =====  =============  =========================  =============================================================
+offset  register             access  bits   field          reset                      description
+======  ===================  ======  =====  =============  =========================  =============================================================
+0x0180  NOTCH_SETTLE         RW      31:0   SETTLE         122,760,000 or 49,104,000  Samples that the flag stays set after the last notched sample
+0x0184  NOTCH_GAIN_CTRL      RW      7:0    LEVEL          49 or 15                   Output power, 1/8 octave
+                                     8      GAIN_OVERRIDE  0                          Use GAIN_VALUE
+                                     23:16  GAIN_VALUE     64                         Host gain code, 64 is a gain of one
+0x0188  NOTCH_STATUS         RO      0      FLAG           0                          Notch flag of the current slot
+                                     15:8   GAIN           0                          Gain code of the last sample
+                                     31:16  CLIP_COUNT     0                          Samples clipped by the requantizer
+0x0190  NOTCH_U0_CTRL        RW      1:0    MODE           0                          Off 0, auto 1, forced 2, fixed 3
+                                     7:4    A              6                          Pole contraction, 3 to 8 in effect
+                                     11:8   STEP_SHIFT     10                         Step shift, at least A in effect
+                                     31:16  HOLD           2048                       Samples of an engage or disengage run
+0x0194  NOTCH_U0_THRESHOLDS  RW      15:0   ON             32768                      Engage above, 2^-16
+                                     31:16  OFF            16,384 or 24,576           Disengage below, 2^-16
+0x0198  NOTCH_U0_FIXED_Z     RW      15:0   I              0                          Zero in fixed mode, signed, 2^-14
+                                     31:16  Q              0
+0x019C  NOTCH_U0_STATUS      RO      0      NOTCHING       0                          The unit notches the current sample
+                                     1      XF_LIMIT       0                          The AR state was clipped since reset
+                                     31:16  ENGAGE_COUNT   0                          Starts of notching, saturating
+0x01A0  NOTCH_U0_CLIP        RO      15:0   CLIP_COUNT     0                          Samples with the output saturated while notching
+0x01A4  NOTCH_U0_Z           RO      15:0   I              0                          Zero operand of the first section, signed, 2^-14
+                                     31:16  Q              0
+0x01A8  NOTCH_U1_CTRL        RW      1:0    MODE           0                          Off 0, auto 1, forced 2, fixed 3
+                                     7:4    A              6                          Pole contraction, 3 to 8 in effect
+                                     11:8   STEP_SHIFT     10                         Step shift, at least A in effect
+                                     31:16  HOLD           2048                       Samples of an engage or disengage run
+0x01AC  NOTCH_U1_THRESHOLDS  RW      15:0   ON             32768                      Engage above, 2^-16
+                                     31:16  OFF            16,384 or 24,576           Disengage below, 2^-16
+0x01B0  NOTCH_U1_FIXED_Z     RW      15:0   I              0                          Zero in fixed mode, signed, 2^-14
+                                     31:16  Q              0
+0x01B4  NOTCH_U1_STATUS      RO      0      NOTCHING       0                          The unit notches the current sample
+                                     1      XF_LIMIT       0                          The AR state was clipped since reset
+                                     31:16  ENGAGE_COUNT   0                          Starts of notching, saturating
+0x01B8  NOTCH_U1_CLIP        RO      15:0   CLIP_COUNT     0                          Samples with the output saturated while notching
+0x01BC  NOTCH_U1_Z           RO      15:0   I              0                          Zero operand of the first section, signed, 2^-14
+                                     31:16  Q              0
+======  ===================  ======  =====  =============  =========================  =============================================================
+
 Correlator lanes
 ~~~~~~~~~~~~~~~~
 
@@ -288,9 +339,9 @@ offset  register     access  bits   field  reset  description
 Loop engine
 ~~~~~~~~~~~
 
-======  ================  ======  =====  =========  =========  ===================================================================
+======  ================  ======  =====  =========  =========  ==============================================================================
 offset  register          access  bits   field      reset      description
-======  ================  ======  =====  =========  =========  ===================================================================
+======  ================  ======  =====  =========  =========  ==============================================================================
 0x0240  LOOP_APPLY_DELAY  RW      15:0   DELAY      240 or 96  Samples from a dump to its update (240 survey, 96 lite after reset)
 0x0244  LOOP_ITEM_COUNT   RO      31:0   COUNT      0          Items processed
 0x0248  LOOP_LATENCY      RO      15:0   MAX        0          Worst item latency
@@ -310,45 +361,49 @@ offset  register          access  bits   field      reset      description
                                   26:16  OFFSET     0
 0x0260  LOOP_SYNC_SCORES  RO      7:0    BEST       0          Scores of the last synchronizer result
                                   15:8   SECOND     0
-======  ================  ======  =====  =========  =========  ===================================================================
+0x0264  LOOP_PULLIN       RW      7:0    DUMPS      45         Pull-in dumps with the PLL and FLL widened
+                                  9:8    PLL_SHIFT  1          PLL gains times 2^w, 4^w and 8^w and FLL gains times 2^w and 4^w (3 acts as 2)
+                                  12:10  DLL_SHIFT  3          DLL gain times 2^v in pull-in
+                                  14:13  SLL_SHIFT  3          SLL gain times 2^u in pull-in
+======  ================  ======  =====  =========  =========  ==============================================================================
 
 Channel manager
 ~~~~~~~~~~~~~~~
 
-======  =================  ======  =====  ===============  =====  =========================================================================
-offset  register           access  bits   field            reset  description
-======  =================  ======  =====  ===============  =====  =========================================================================
-0x0280  MGR_ACTIVE_LO      RO      31:0   CHANNELS         0      Active channels 31:0
-0x0284  MGR_ACTIVE_HI      RO      15:0   CHANNELS         0      Active channels 47:32
-0x0288  MGR_REACQ_LO       RO      31:0   CHANNELS         0      Reacquisition pending, channels 31:0
-0x028C  MGR_REACQ_HI       RO      15:0   CHANNELS         0      Reacquisition pending, channels 47:32
-0x0290  MGR_STATUS         RO      15:0   ERROR_COUNT      0      Refused commands and busy flag
+======  =================  ======  =====  ===============  =============  =========================================================================
+offset  register           access  bits   field            reset          description
+======  =================  ======  =====  ===============  =============  =========================================================================
+0x0280  MGR_ACTIVE_LO      RO      31:0   CHANNELS         0              Active channels 31:0
+0x0284  MGR_ACTIVE_HI      RO      15:0   CHANNELS         0              Active channels 47:32
+0x0288  MGR_REACQ_LO       RO      31:0   CHANNELS         0              Reacquisition pending, channels 31:0
+0x028C  MGR_REACQ_HI       RO      15:0   CHANNELS         0              Reacquisition pending, channels 47:32
+0x0290  MGR_STATUS         RO      15:0   ERROR_COUNT      0              Refused commands and busy flag
                                    16     BUSY             0
-0x0294  MGR_JOBS           RO      3:0    LEVEL            0      Jobs waiting in the queue, 0 to 8
-                                   31:16  REFUSED_COUNT    0      Pushes refused by a full queue
-0x0298  MGR_EVENTS         RO      15:0   DROP_COUNT       0      Events lost to a full event queue
-                                   16     VALID            0      The event window holds an event
-0x02A0  HANDOFF_SETUP      RW      7:0    CODE_SPACING     0      Tap spacings of a handed-off channel
+0x0294  MGR_JOBS           RO      3:0    LEVEL            0              Jobs waiting in the queue, 0 to 8
+                                   31:16  REFUSED_COUNT    0              Pushes refused by a full queue
+0x0298  MGR_EVENTS         RO      15:0   DROP_COUNT       0              Events dropped, notch events dropped in the front end included
+                                   16     VALID            0              The event window holds an event
+0x02A0  HANDOFF_SETUP      RW      7:0    CODE_SPACING     0              Tap spacings of a handed-off channel
                                    15:8   SUBC_SPACING     0
-0x02A4  HANDOFF_LOOP_CFG0  RW      15:0   PLL_K1           0      PLL gains of a handed-off channel
-                                   31:16  PLL_K2           0
-0x02A8  HANDOFF_LOOP_CFG1  RW      15:0   PLL_K3           0      PLL and FLL gains of a handed-off channel
-                                   31:16  FLL_K1           0
-0x02AC  HANDOFF_LOOP_CFG2  RW      15:0   FLL_K2           0      FLL and DLL gains of a handed-off channel
-                                   31:16  DLL_K1           0
-0x02B0  HANDOFF_LOOP_CFG3  RW      15:0   SLL_K1           0      SLL gain of a handed-off channel
-0x02B4  HANDOFF_LOCK_CFG   RW      3:0    COHERENT_EPOCHS  0      Integration, lock detection and reacquisition of a handed-off channel
-                                   11:4   LOCK_COUNT       0
+0x02A4  HANDOFF_LOOP_CFG0  RW      15:0   PLL_K1           3211 or 8027   PLL gains of a handed-off channel
+                                   31:16  PLL_K2           4802 or 12006
+0x02A8  HANDOFF_LOOP_CFG1  RW      15:0   PLL_K3           7123 or 17808  PLL and FLL gains of a handed-off channel
+                                   31:16  FLL_K1           5600 or 14001
+0x02AC  HANDOFF_LOOP_CFG2  RW      15:0   FLL_K2           0              FLL and DLL gains of a handed-off channel
+                                   31:16  DLL_K1           1469 or 3673
+0x02B0  HANDOFF_LOOP_CFG3  RW      15:0   SLL_K1           10485          SLL gain of a handed-off channel
+0x02B4  HANDOFF_LOCK_CFG   RW      3:0    COHERENT_EPOCHS  1              Integration, lock detection and reacquisition of a handed-off channel
+                                   11:4   LOCK_COUNT       10
                                    12     REACQUIRE        0
                                    13     STREAM_MODE      0
-                                   31:16  CN0_LOCK_MIN     0
-0x02B8  REACQ_SEARCH       RW      3:0    COARSE_BINS      0      Coarse bins, snapshots, power shift and retries of a reacquisition search
+                                   31:16  CN0_LOCK_MIN     7680
+0x02B8  REACQ_SEARCH       RW      3:0    COARSE_BINS      0              Coarse bins, snapshots, power shift and retries of a reacquisition search
                                    6:4    NONCOH_COUNT     0
                                    12:8   POWER_SHIFT      0
                                    19:16  RETRIES          0
-0x02BC  REACQ_THRESHOLDS   RW      15:0   T1               0      Peak over noise mean, unsigned 8.8
-                                   31:16  T2               0      Peak over runner-up, unsigned 8.8
-======  =================  ======  =====  ===============  =====  =========================================================================
+0x02BC  REACQ_THRESHOLDS   RW      15:0   T1               0              Peak over noise mean, unsigned 8.8
+                                   31:16  T2               0              Peak over runner-up, unsigned 8.8
+======  =================  ======  =====  ===============  =============  =========================================================================
 
 Measurement epochs
 ~~~~~~~~~~~~~~~~~~
@@ -487,11 +542,11 @@ offset  register        access  bits   field         reset  description
 Event window
 ~~~~~~~~~~~~
 
-======  =================  ======  =====  ==========  =====  =====================================================
+======  =================  ======  =====  ==========  =====  ==============================================================
 offset  register           access  bits   field       reset  description
-======  =================  ======  =====  ==========  =====  =====================================================
+======  =================  ======  =====  ==========  =====  ==============================================================
 0x0680  EVENT_HEAD         RO      0      VALID       0      The window holds an event
-                                   6:4    KIND        0      RESULT 0, STARTED 1, LOST 2, RELEASED 3, NO_CHANNEL 4
+                                   6:4    KIND        0      RESULT 0, STARTED 1, LOST 2, RELEASED 3, NO_CHANNEL 4, NOTCH 5
                                    13:8   CHANNEL     0
                                    23:16  GEN         0
 0x0684  EVENT_JOB          RO      7:0    TAG         0      Search that the event reports
@@ -515,7 +570,7 @@ offset  register           access  bits   field       reset  description
                                    31:16  DOPPLER     0      Signed fine bins
 0x06B0  EVENT_NOISE        RO      31:0   MEAN        0      Noise mean of the search
 0x06B4  EVENT_POP          WO      0      POP         0      Write one to drop the oldest event
-======  =================  ======  =====  ==========  =====  =====================================================
+======  =================  ======  =====  ==========  =====  ==============================================================
 
 Channel shadow banks
 ~~~~~~~~~~~~~~~~~~~~

@@ -30,7 +30,10 @@ bind kg_chan_mgr kg_mgr_chk u_mgr_chk (
     .search_done    (search_done),
     .search_channel (search_channel),
     .result_release (result_release),
-    .window_changed (window_changed)
+    .window_changed (window_changed),
+    .notch_valid    (notch.valid),
+    .notch_ready    (notch.ready),
+    .notch_data     (notch.event_data)
 );
 
 bind kg_mgr_cmd kg_mgr_cmd_chk #(

@@ -33,7 +33,10 @@ module kg_mgr_chk
     input logic                             search_done,
     input channel_t                         search_channel,
     input logic                             result_release,
-    input logic                             window_changed
+    input logic                             window_changed,
+    input logic                             notch_valid,
+    input logic                             notch_ready,
+    input notch_event_t                     notch_data
 );
 
   localparam int WAIT_W = $clog2(NUM_CHANNELS + 1);
@@ -45,6 +48,12 @@ module kg_mgr_chk
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && job_valid && !job_ready |=> job_valid && $stable(
       job_data
+  ));
+
+  // Hold notch events until taken
+  a_notch_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) notch_valid && !notch_ready |=> notch_valid && $stable(
+      notch_data
   ));
 
   // Refuse transfers in reset

@@ -23,6 +23,7 @@ module kg_meas_latch
   localparam int STEP_W = $clog2(SAMPLE_N_W + 1);
   localparam int HALF_N_W = SAMPLE_N_W / 2;
   localparam int READS = NUM_CHANNELS;
+  localparam int ANTENNA_SPAN = 1 << ANTENNA_W;
 
   typedef enum logic [2:0] {
     SCHED_OFF,
@@ -78,6 +79,9 @@ module kg_meas_latch
   /* verilator lint_on UNUSEDSIGNAL */
   entry_t out_entry;
   meas_record_t record;
+
+  logic slot_start_q;
+  logic [ANTENNA_SPAN-1:0] epoch_notch;
 
   // Track sample time
   always_ff @(posedge clk) begin
@@ -246,6 +250,19 @@ module kg_meas_latch
   assign capture.arm = (cap_state == CAP_ARMED);
   assign capture.epoch_sample = armed_epoch;
 
+  // Take the notch flags in the slot of the epoch sample
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_start_q <= 1'b0;
+      epoch_notch  <= '0;
+    end else begin
+      slot_start_q <= slot.slot_start;
+      if (slot_start_q && cap_state == CAP_ARMED && now_sample == armed_epoch) begin
+        epoch_notch <= ANTENNA_SPAN'(slot.notch_flag);
+      end
+    end
+  end
+
   // Format the record
   always_comb begin
     record = '0;
@@ -263,6 +280,7 @@ module kg_meas_latch
     record.ms_idx = capture.state.nco.ms_idx;
     record.track_state = 4'(capture.state.status.state);
     record.antenna = capture.state.antenna;
+    record.notch = epoch_notch[capture.state.antenna];
     record.chip_idx = capture.state.nco.chip_idx;
     record.sec_idx = capture.state.nco.sec_idx;
     record.code_frac = capture.state.nco.code_frac;

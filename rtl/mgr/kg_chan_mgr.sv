@@ -17,13 +17,15 @@ module kg_chan_mgr
     output acq_hint_t          acq_hint,
     input  acq_banks_t         acq_banks,
            kg_stream_if.sink   acq_results,
+           kg_notch_if.sink    notch,
     input  handoff_cfg_t       handoff_cfg,
     input  reacq_cfg_t         reacq_cfg,
     input  logic               event_pop,
     output mgr_status_t        status,
     output logic               cmd_error_event,
     output logic               job_refused_event,
-    output logic               mgr_event
+    output logic               mgr_event,
+    output logic               notch_event
 );
 
   localparam int COUNT_MAX = (1 << COUNT_W) - 1;
@@ -653,11 +655,16 @@ module kg_chan_mgr
       .decide_kind   (cmd.decide_event_kind),
       .decide_channel(decide_channel),
       .decide_gen    (cmd.decide_gen),
+      .notch_valid   (notch.valid),
+      .notch_ready   (notch.ready),
+      .notch_event   (notch.event_data),
+      .notch_drop    (notch.drop),
       .pop           (event_pop),
       .head_valid    (event_valid),
       .head          (event_head),
       .drop_count    (event_drop_count),
-      .push_event    (mgr_event)
+      .push_event    (mgr_event),
+      .push_notch    (notch_event)
   );
 
   // Status and errors

@@ -6,24 +6,29 @@ module kg_mgr_events
 #(
     parameter int DEPTH = 4
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     result_valid,
-    output logic                     result_ready,
-    input  mgr_event_t               result_event,
-    input  logic                     lost_valid,
-    input  mgr_event_e               lost_kind,
-    input  channel_t                 lost_channel,
-    input  gen_t                     lost_gen,
-    input  logic                     decide_valid,
-    input  mgr_event_e               decide_kind,
-    input  channel_t                 decide_channel,
-    input  gen_t                     decide_gen,
-    input  logic                     pop,
-    output logic                     head_valid,
-    output mgr_event_t               head,
-    output logic       [COUNT_W-1:0] drop_count,
-    output logic                     push_event
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       result_valid,
+    output logic                       result_ready,
+    input  mgr_event_t                 result_event,
+    input  logic                       lost_valid,
+    input  mgr_event_e                 lost_kind,
+    input  channel_t                   lost_channel,
+    input  gen_t                       lost_gen,
+    input  logic                       decide_valid,
+    input  mgr_event_e                 decide_kind,
+    input  channel_t                   decide_channel,
+    input  gen_t                       decide_gen,
+    input  logic                       notch_valid,
+    output logic                       notch_ready,
+    input  notch_event_t               notch_event,
+    input  logic                       notch_drop,
+    input  logic                       pop,
+    output logic                       head_valid,
+    output mgr_event_t                 head,
+    output logic         [COUNT_W-1:0] drop_count,
+    output logic                       push_event,
+    output logic                       push_notch
 );
 
   localparam int COUNT_MAX = (1 << COUNT_W) - 1;
@@ -42,10 +47,13 @@ module kg_mgr_events
   short_event_t               decide_hold;
   logic                       result_held;
   mgr_event_t                 result_hold;
+  logic                       notch_held;
+  notch_event_t               notch_hold;
 
   logic                       take_lost;
   logic                       take_decide;
   logic                       take_result;
+  logic                       take_notch;
   logic                       push_valid;
   logic                       push_ready;
   mgr_event_t                 push_data;
@@ -57,12 +65,14 @@ module kg_mgr_events
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign result_ready = rst_n && !result_held;
+  assign notch_ready = rst_n && !notch_held;
 
-  // Pick one holding register per cycle, loss first
+  // Pick one holding register per cycle, loss first and notch last
   assign take_lost = lost_held;
   assign take_decide = decide_held && !lost_held;
   assign take_result = result_held && !lost_held && !decide_held;
-  assign push_valid = lost_held || decide_held || result_held;
+  assign take_notch = notch_held && !lost_held && !decide_held && !result_held;
+  assign push_valid = lost_held || decide_held || result_held || notch_held;
 
   always_comb begin
     push_data = '0;
@@ -74,8 +84,13 @@ module kg_mgr_events
       push_data.kind = decide_hold.kind;
       push_data.channel = decide_hold.channel;
       push_data.gen = decide_hold.gen;
-    end else begin
+    end else if (take_result) begin
       push_data = result_hold;
+    end else begin
+      push_data.kind = MGR_EVENT_NOTCH;
+      push_data.channel = channel_t'({notch_hold.antenna, notch_hold.unit});
+      push_data.gen = gen_t'(notch_hold.notching);
+      push_data.result.n0 = notch_hold.sample_n;
     end
   end
 
@@ -88,6 +103,7 @@ module kg_mgr_events
       lost_held   <= 1'b0;
       decide_held <= 1'b0;
       result_held <= 1'b0;
+      notch_held  <= 1'b0;
     end else begin
       if (lost_valid && (!lost_held || take_lost)) lost_held <= 1'b1;
       else if (take_lost) lost_held <= 1'b0;
@@ -95,6 +111,8 @@ module kg_mgr_events
       else if (take_decide) decide_held <= 1'b0;
       if (result_valid && result_ready) result_held <= 1'b1;
       else if (take_result) result_held <= 1'b0;
+      if (notch_valid && notch_ready) notch_held <= 1'b1;
+      else if (take_notch) notch_held <= 1'b0;
     end
   end
 
@@ -105,6 +123,7 @@ module kg_mgr_events
       decide_hold <= '{kind: decide_kind, channel: decide_channel, gen: decide_gen};
     end
     if (result_valid && result_ready) result_hold <= result_event;
+    if (notch_valid && notch_ready) notch_hold <= notch_event;
   end
 
   // Queue to the host
@@ -123,17 +142,19 @@ module kg_mgr_events
       .level     (level)
   );
 
-  // Count drops
-  logic [1:0] drops;
+  // Count drops, the front end's own notch drops included
+  logic [2:0] drops;
 
-  assign drops = 2'(drop_lost) + 2'(drop_decide) + 2'(push_valid && !push_ready);
+  assign drops = 3'(drop_lost) + 3'(drop_decide) + 3'(push_valid && !push_ready) + 3'(notch_drop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       drop_count <= '0;
       push_event <= 1'b0;
+      push_notch <= 1'b0;
     end else begin
       push_event <= push_valid && push_ready;
+      push_notch <= take_notch && push_ready;
       if (int'(drop_count) + int'(drops) > COUNT_MAX) drop_count <= COUNT_W'(COUNT_MAX);
       else drop_count <= drop_count + COUNT_W'(drops);
     end

@@ -145,7 +145,7 @@ module kg_regfile
   // Runs of single registers, first and last address
   localparam int PLAIN_RUNS = 8;
   localparam addr_t [PLAIN_RUNS-1:0][1:0] PLAIN_RANGES = '{
-      '{ADDR_LOOP_APPLY_DELAY, ADDR_LOOP_SYNC_SCORES},
+      '{ADDR_LOOP_APPLY_DELAY, ADDR_LOOP_PULLIN},
       '{ADDR_MGR_ACTIVE_LO, ADDR_MGR_EVENTS},
       '{ADDR_HANDOFF_SETUP, ADDR_REACQ_THRESHOLDS},
       '{ADDR_MEAS_CTRL, ADDR_MEAS_MISSED},
@@ -175,6 +175,9 @@ module kg_regfile
     end else if (addr[15:8] == FE_PAGE && !addr[7]) begin
       result.mapped  = (addr[5:2] < FE_WORDS);
       result.present = result.mapped && (int'(addr[6]) < NUM_ANTENNAS);
+    end else if (addr[15:7] == NOTCH_PAGE) begin
+      result.mapped  = (addr[5:2] != NOTCH_WORD_GAP);
+      result.present = result.mapped && (int'(addr[6]) < NUM_ANTENNAS);
     end else if (addr[15:6] == LANE_PAGE && !addr[5]) begin
       result.mapped  = (int'(addr[4:2]) < LANE_SLOTS);
       result.present = result.mapped && (int'(addr[4:2]) < NUM_LANES);
@@ -203,6 +206,8 @@ module kg_regfile
 
   // Register values at the read address and the write address
   word_t [1:0] view_value;
+  word_t [1:0] mux_value;
+  word_t [1:0] notch_value;
 
   kg_regfile_read_mux u_read_mux (
       .read_addr         (rd_addr),
@@ -237,9 +242,12 @@ module kg_regfile
       .pps_last_hi_latch (pps_last_hi_latch),
       .cmd_refused       (cmd_refused),
       .commit_busy       (commit_busy),
-      .read_value        (view_value[0]),
-      .write_value       (view_value[1])
+      .read_value        (mux_value[0]),
+      .write_value       (mux_value[1])
   );
+
+  assign view_value[0] = (rd_addr[15:7] == NOTCH_PAGE) ? notch_value[0] : mux_value[0];
+  assign view_value[1] = (aw_addr[15:7] == NOTCH_PAGE) ? notch_value[1] : mux_value[1];
 
   decode_t write_decode;
   decode_t read_decode;
@@ -365,23 +373,39 @@ module kg_regfile
     end
   end
 
+  // Notch settings and status
+  kg_regfile_notch u_notch (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_enable(write_register && write_decode.present),
+      .write_addr  (aw_addr),
+      .write_data  (write_merged),
+      .read_addr   (rd_addr),
+      .status      (csr.notch_status),
+      .cfg         (csr.notch_cfg),
+      .read_value  (notch_value[0]),
+      .write_value (notch_value[1])
+  );
+
   // Configuration registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fe_cfg <= '0;
       loop_cfg <= '0;
       loop_cfg.apply_delay <= 16'(DEFAULT_APPLY_DELAY);
+      loop_cfg.pullin <= PULLIN_DEFAULT;
       meas_cfg <= '0;
       ring_cfg <= '0;
       raw_cfg <= '0;
       pps_cfg <= '0;
       handoff_cfg <= '0;
+      handoff_cfg.loop_cfg <= HANDOFF_LOOP_DEFAULT;
       reacq_cfg <= '0;
       acq_enable <= 1'b0;
       job_window <= '0;
       irq_enable <= '0;
     end else if (write_register && write_decode.present) begin
-      if (aw_addr[15:8] == FE_PAGE) begin
+      if (aw_addr[15:8] == FE_PAGE && !aw_addr[7]) begin
         for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
           if (int'(aw_addr[6]) == antenna) begin
             case (aw_addr[5:2])
@@ -425,6 +449,7 @@ module kg_regfile
         case (aw_addr)
           ADDR_IRQ_ENABLE: irq_enable <= write_merged[NUM_IRQ-1:0];
           ADDR_LOOP_APPLY_DELAY: loop_cfg.apply_delay <= write_merged[15:0];
+          ADDR_LOOP_PULLIN: loop_cfg.pullin <= write_merged[$bits(loop_pullin_cfg_t)-1:0];
           ADDR_LOOP_SYNC_CTRL: begin
             loop_cfg.sync_enable <= write_merged[0];
             loop_cfg.sync_signs <= write_merged[15:8];

@@ -157,6 +157,7 @@ module kg_regfile_read_mux
 
           // Loop engine and synchronizer
           ADDR_LOOP_APPLY_DELAY: value[15:0] = loop_cfg.apply_delay;
+          ADDR_LOOP_PULLIN: value[$bits(loop_pullin_cfg_t)-1:0] = loop_cfg.pullin;
           ADDR_LOOP_ITEM_COUNT: value = loop_status.item_count;
           ADDR_LOOP_LATENCY: value[15:0] = loop_status.max_latency;
           ADDR_LOOP_COUNTS: value = {loop_status.discard_count, loop_status.loss_count};

@@ -75,6 +75,7 @@ module kg_b1c_core
   kg_stream_if #(.T(acq_result_t)) acq_results ();
   kg_stream_if #(.T(entry_t)) track_records ();
   kg_stream_if #(.T(entry_t)) meas_records ();
+  kg_notch_if notch ();
   kg_csr_if csr ();
 
   // Interrupt events
@@ -93,6 +94,7 @@ module kg_b1c_core
   logic                 job_refused_event;
   logic                 sync_event;
   logic                 mgr_event;
+  logic                 notch_event;
   acq_hint_t            acq_hint;
   acq_banks_t           acq_banks;
   logic                 codegen_ready_q;
@@ -110,6 +112,9 @@ module kg_b1c_core
       .decim             (decim.source),
       .fe_cfg            (csr.fe_cfg),
       .fe_status         (csr.fe_status),
+      .notch_cfg         (csr.notch_cfg),
+      .notch_status      (csr.notch_status),
+      .notch             (notch.source),
       .time_status       (csr.time_status),
       .sample_error_event(sample_error_event),
       .realign_event     (realign_event)
@@ -156,6 +161,7 @@ module kg_b1c_core
       .sync_reqs       (sync_reqs.source),
       .sync_results    (sync_results.sink),
       .cfg             (csr.loop_cfg),
+      .pullin_cfg      (csr.loop_cfg.pullin),
       .status          (csr.loop_status),
       .loss_event_pulse(loss_event_pulse),
       .sync_event      (sync_event)
@@ -188,9 +194,9 @@ module kg_b1c_core
 
   // Channel manager
   kg_chan_mgr u_mgr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .slot           (slot.sink),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slot             (slot.sink),
       .host_cmds        (host_cmds.sink),
       .host_jobs        (host_jobs.sink),
       .lane_cmd         (cmd_update.source),
@@ -200,13 +206,15 @@ module kg_b1c_core
       .acq_hint         (acq_hint),
       .acq_banks        (acq_banks),
       .acq_results      (acq_results.sink),
+      .notch            (notch.sink),
       .handoff_cfg      (csr.handoff_cfg),
       .reacq_cfg        (csr.reacq_cfg),
       .event_pop        (csr.event_pop),
       .status           (csr.mgr_status),
       .cmd_error_event  (cmd_error_event),
       .job_refused_event(job_refused_event),
-      .mgr_event        (mgr_event)
+      .mgr_event        (mgr_event),
+      .notch_event      (notch_event)
   );
 
   // Measurement latch
@@ -311,6 +319,7 @@ module kg_b1c_core
     csr.irq_event[IRQ_SEC_SYNC]      = sync_event;
     csr.irq_event[IRQ_MGR_EVENT]     = mgr_event;
     csr.irq_event[IRQ_PPS]           = pps_event;
+    csr.irq_event[IRQ_NOTCH]         = notch_event;
   end
 
   // Register file

@@ -15,10 +15,20 @@ RO, RW, W1C, WO = "RO", "RW", "W1C", "WO"
 IRQ_NAMES = [
     "SAMPLE_ERROR", "REALIGN", "CODEGEN_READY", "LATE_UPDATE", "MEAS_EPOCH", "RING_MEAS",
     "RING_TRACK", "RING_RAW", "DMA_ERROR", "DROP", "LOSS_OF_LOCK", "CMD_ERROR", "TIME_MARK", "ACQ_DONE",
-    "JOB_REFUSED", "SEC_SYNC", "MGR_EVENT", "PPS",
+    "JOB_REFUSED", "SEC_SYNC", "MGR_EVENT", "PPS", "NOTCH",
 ]
 
-EVENT_NAMES = [("RESULT", 0), ("STARTED", 1), ("LOST", 2), ("RELEASED", 3), ("NO_CHANNEL", 4)]
+EVENT_NAMES = [("RESULT", 0), ("STARTED", 1), ("LOST", 2), ("RELEASED", 3), ("NO_CHANNEL", 4), ("NOTCH", 5)]
+
+# Notch defaults that differ between builds, as expressions of the build parameters
+NOTCH_SETTLE_RESET = "3 * SAMPLE_RATE_HZ"
+NOTCH_LEVEL_RESET = "REAL_IF_INPUT ? 15 : 49"
+NOTCH_OFF_RESET = "REAL_IF_INPUT ? 24576 : 16384"
+
+# Handoff loop gains after reset, survey and lite
+HANDOFF_GAINS = {"pll_k1": (3211, 8027), "pll_k2": (4802, 12006), "pll_k3": (7123, 17808), "fll_k1": (5600, 14001),
+                 "dll_k1": (1469, 3673)}
+HANDOFF_RESET = {name: "REAL_IF_INPUT ? %d : %d" % (lite, survey) for name, (survey, lite) in HANDOFF_GAINS.items()}
 
 
 class Field:
@@ -133,6 +143,58 @@ FE = Block("Front end, one block per antenna", 0x0100, [
 ], count=2, stride=0x40, index="a", present="a < NUM_ANTENNAS",
     absent_note="Antenna 1 reads zero and ignores writes in a one-antenna build.")
 
+def notch_unit_regs(u, offset):
+    cfg = "csr.notch_cfg[{i}].unit[%d]" % u
+    status = "csr.notch_status[{i}].unit[%d]" % u
+    name = "NOTCH_U%d_" % u
+    return [
+        Reg(name + "CTRL", offset, RW, [
+            f("MODE", 1, 0, cfg + ".mode", desc="Off 0, auto 1, forced 2, fixed 3"),
+            f("A", 7, 4, cfg + ".a", "6", "Pole contraction, 3 to 8 in effect"),
+            f("STEP_SHIFT", 11, 8, cfg + ".step_shift", "10", "Step shift, at least A in effect"),
+            f("HOLD", 31, 16, cfg + ".hold", "2048", "Samples of an engage or disengage run"),
+        ], "Mode, pole contraction, step and hold of unit %d" % u),
+        Reg(name + "THRESHOLDS", offset + 0x04, RW, [
+            f("ON", 15, 0, cfg + ".on_threshold", "32768", "Engage above, 2^-16"),
+            f("OFF", 31, 16, cfg + ".off_threshold", NOTCH_OFF_RESET, "Disengage below, 2^-16"),
+        ], "Engage and disengage thresholds of unit %d" % u),
+        Reg(name + "FIXED_Z", offset + 0x08, RW, [
+            f("I", 15, 0, cfg + ".fixed_z.i", desc="Zero in fixed mode, signed, 2^-14"),
+            f("Q", 31, 16, cfg + ".fixed_z.q"),
+        ], "Zero of unit %d in fixed mode" % u),
+        Reg(name + "STATUS", offset + 0x0C, RO, [
+            f("NOTCHING", 0, 0, status + ".notching", desc="The unit notches the current sample"),
+            f("XF_LIMIT", 1, 1, status + ".xf_limit", desc="The AR state was clipped since reset"),
+            f("ENGAGE_COUNT", 31, 16, status + ".engage_count", desc="Starts of notching, saturating"),
+        ], "State of unit %d" % u),
+        Reg(name + "CLIP", offset + 0x10, RO, [
+            f("CLIP_COUNT", 15, 0, status + ".clip_count", desc="Samples with the output saturated while notching"),
+        ], "Output clips of unit %d" % u),
+        Reg(name + "Z", offset + 0x14, RO, [
+            f("I", 15, 0, status + ".z.i", desc="Zero operand of the first section, signed, 2^-14"),
+            f("Q", 31, 16, status + ".z.q"),
+        ], "Zero of unit %d" % u),
+    ]
+
+
+NOTCH = Block("Adaptive notch, one block per antenna", 0x0180, [
+    Reg("NOTCH_SETTLE", 0x00, RW, [
+        f("SETTLE", 31, 0, "csr.notch_cfg[{i}].settle", NOTCH_SETTLE_RESET,
+          "Samples that the flag stays set after the last notched sample"),
+    ], "Notch flag hold"),
+    Reg("NOTCH_GAIN_CTRL", 0x04, RW, [
+        f("LEVEL", 7, 0, "csr.notch_cfg[{i}].level", NOTCH_LEVEL_RESET, "Output power, 1/8 octave"),
+        f("GAIN_OVERRIDE", 8, 8, "csr.notch_cfg[{i}].gain_override", desc="Use GAIN_VALUE"),
+        f("GAIN_VALUE", 23, 16, "csr.notch_cfg[{i}].gain_value", "64", "Host gain code, 64 is a gain of one"),
+    ], "Requantizer level and gain override"),
+    Reg("NOTCH_STATUS", 0x08, RO, [
+        f("FLAG", 0, 0, "csr.notch_status[{i}].flag", desc="Notch flag of the current slot"),
+        f("GAIN", 15, 8, "csr.notch_status[{i}].gain", desc="Gain code of the last sample"),
+        f("CLIP_COUNT", 31, 16, "csr.notch_status[{i}].clip_count", desc="Samples clipped by the requantizer"),
+    ], "Notch flag, gain and requantizer clips"),
+] + notch_unit_regs(0, 0x10) + notch_unit_regs(1, 0x28), count=2, stride=0x40, index="a",
+    present="a < NUM_ANTENNAS", absent_note="Antenna 1 reads zero and ignores writes in a one-antenna build.")
+
 LANES = Block("Correlator lanes", 0x0200, [
     Reg("LANE_COUNTS", 0x00, RO, [
         f("LATE", 15, 0, "csr.lane_status[{i}].late_count"),
@@ -175,6 +237,13 @@ LOOP = Block("Loop engine", 0x0240, [
         f("BEST", 7, 0, "csr.loop_status.sync_last.best_score"),
         f("SECOND", 15, 8, "csr.loop_status.sync_last.second_score"),
     ], "Scores of the last synchronizer result"),
+    Reg("LOOP_PULLIN", 0x24, RW, [
+        f("DUMPS", 7, 0, "csr.loop_cfg.pullin.dumps", "45", "Pull-in dumps with the PLL and FLL widened"),
+        f("PLL_SHIFT", 9, 8, "csr.loop_cfg.pullin.shift", "1",
+          "PLL gains times 2^w, 4^w and 8^w and FLL gains times 2^w and 4^w (3 acts as 2)"),
+        f("DLL_SHIFT", 12, 10, "csr.loop_cfg.pullin.dll_shift", "3", "DLL gain times 2^v in pull-in"),
+        f("SLL_SHIFT", 14, 13, "csr.loop_cfg.pullin.sll_shift", "3", "SLL gain times 2^u in pull-in"),
+    ], "Pull-in schedule of the loops"),
 ])
 
 MGR = Block("Channel manager", 0x0280, [
@@ -193,7 +262,8 @@ MGR = Block("Channel manager", 0x0280, [
         f("REFUSED_COUNT", 31, 16, "csr.mgr_status.job_refused_count", desc="Pushes refused by a full queue"),
     ], "Job queue level and refusals"),
     Reg("MGR_EVENTS", 0x18, RO, [
-        f("DROP_COUNT", 15, 0, "csr.mgr_status.event_drop_count", desc="Events lost to a full event queue"),
+        f("DROP_COUNT", 15, 0, "csr.mgr_status.event_drop_count",
+          desc="Events dropped, notch events dropped in the front end included"),
         f("VALID", 16, 16, "csr.mgr_status.event_valid", desc="The event window holds an event"),
     ], "Event queue drops and state"),
     Reg("HANDOFF_SETUP", 0x20, RW, [
@@ -201,22 +271,25 @@ MGR = Block("Channel manager", 0x0280, [
         f("SUBC_SPACING", 15, 8, "csr.handoff_cfg.subc_spacing"),
     ], "Tap spacings of a handed-off channel"),
     Reg("HANDOFF_LOOP_CFG0", 0x24, RW, [
-        f("PLL_K1", 15, 0, "csr.handoff_cfg.loop_cfg.pll_k1"), f("PLL_K2", 31, 16, "csr.handoff_cfg.loop_cfg.pll_k2"),
+        f("PLL_K1", 15, 0, "csr.handoff_cfg.loop_cfg.pll_k1", HANDOFF_RESET["pll_k1"]),
+        f("PLL_K2", 31, 16, "csr.handoff_cfg.loop_cfg.pll_k2", HANDOFF_RESET["pll_k2"]),
     ], "PLL gains of a handed-off channel"),
     Reg("HANDOFF_LOOP_CFG1", 0x28, RW, [
-        f("PLL_K3", 15, 0, "csr.handoff_cfg.loop_cfg.pll_k3"), f("FLL_K1", 31, 16, "csr.handoff_cfg.loop_cfg.fll_k1"),
+        f("PLL_K3", 15, 0, "csr.handoff_cfg.loop_cfg.pll_k3", HANDOFF_RESET["pll_k3"]),
+        f("FLL_K1", 31, 16, "csr.handoff_cfg.loop_cfg.fll_k1", HANDOFF_RESET["fll_k1"]),
     ], "PLL and FLL gains of a handed-off channel"),
     Reg("HANDOFF_LOOP_CFG2", 0x2C, RW, [
-        f("FLL_K2", 15, 0, "csr.handoff_cfg.loop_cfg.fll_k2"), f("DLL_K1", 31, 16, "csr.handoff_cfg.loop_cfg.dll_k1"),
+        f("FLL_K2", 15, 0, "csr.handoff_cfg.loop_cfg.fll_k2"),
+        f("DLL_K1", 31, 16, "csr.handoff_cfg.loop_cfg.dll_k1", HANDOFF_RESET["dll_k1"]),
     ], "FLL and DLL gains of a handed-off channel"),
-    Reg("HANDOFF_LOOP_CFG3", 0x30, RW, [f("SLL_K1", 15, 0, "csr.handoff_cfg.loop_cfg.sll_k1")],
+    Reg("HANDOFF_LOOP_CFG3", 0x30, RW, [f("SLL_K1", 15, 0, "csr.handoff_cfg.loop_cfg.sll_k1", "10485")],
         "SLL gain of a handed-off channel"),
     Reg("HANDOFF_LOCK_CFG", 0x34, RW, [
-        f("COHERENT_EPOCHS", 3, 0, "csr.handoff_cfg.loop_cfg.coherent_epochs"),
-        f("LOCK_COUNT", 11, 4, "csr.handoff_cfg.loop_cfg.lock_count"),
+        f("COHERENT_EPOCHS", 3, 0, "csr.handoff_cfg.loop_cfg.coherent_epochs", "1"),
+        f("LOCK_COUNT", 11, 4, "csr.handoff_cfg.loop_cfg.lock_count", "10"),
         f("REACQUIRE", 12, 12, "csr.handoff_cfg.loop_cfg.reacquire"),
         f("STREAM_MODE", 13, 13, "csr.handoff_cfg.loop_cfg.stream_mode"),
-        f("CN0_LOCK_MIN", 31, 16, "csr.handoff_cfg.loop_cfg.cn0_lock_min"),
+        f("CN0_LOCK_MIN", 31, 16, "csr.handoff_cfg.loop_cfg.cn0_lock_min", "7680"),
     ], "Integration, lock detection and reacquisition of a handed-off channel"),
     Reg("REACQ_SEARCH", 0x38, RW, [
         f("COARSE_BINS", 3, 0, "csr.reacq_cfg.coarse_bins"),
@@ -368,7 +441,7 @@ EVENT = Block("Event window", 0x0680, [
     Reg("EVENT_HEAD", 0x00, RO, [
         f("VALID", 0, 0, "csr.mgr_status.event_valid", desc="The window holds an event"),
         f("KIND", 6, 4, "csr.mgr_status.event_head.kind",
-          desc="RESULT 0, STARTED 1, LOST 2, RELEASED 3, NO_CHANNEL 4"),
+          desc="RESULT 0, STARTED 1, LOST 2, RELEASED 3, NO_CHANNEL 4, NOTCH 5"),
         f("CHANNEL", 13, 8, "csr.mgr_status.event_head.channel"),
         f("GEN", 23, 16, "csr.mgr_status.event_head.gen"),
     ], "Oldest event: kind, channel and generation"),
@@ -444,7 +517,7 @@ BANK = Block("Channel shadow banks", 0x1000, [
 ], count=48, stride=0x40, index="ch", present="ch < NUM_CHANNELS",
     absent_note="Banks at and above the build's channel count read zero and ignore writes.")
 
-BLOCKS = [GLOBAL, FE, LANES, LOOP, MGR, MEAS, RING, RAW, TIMING, ACQ, JOB, EVENT, BANK]
+BLOCKS = [GLOBAL, FE, NOTCH, LANES, LOOP, MGR, MEAS, RING, RAW, TIMING, ACQ, JOB, EVENT, BANK]
 
 
 def reg_masks(reg):
@@ -517,7 +590,10 @@ def reset_text(fld):
     named = {"BUILD_ID": "build", "NUM_ANTENNAS": "build", "NUM_CHANNELS": "build", "CYCLES_PER_SAMPLE": "build",
              "SAMPLES_PER_CHIP": "build", "NUM_LANES": "build", "DECIMATION": "build", "FULL_QMBOC": "build",
              "REAL_IF_INPUT": "build", "HAS_TIMING_PORTS": "build", "NUM_HYPOTHESES": "build",
-             "SAMPLE_RATE_HZ / 1000": "build", "DEFAULT_APPLY_DELAY": "240 or 96"}
+             "SAMPLE_RATE_HZ / 1000": "build", "DEFAULT_APPLY_DELAY": "240 or 96",
+             NOTCH_SETTLE_RESET: "122,760,000 or 49,104,000", NOTCH_LEVEL_RESET: "49 or 15",
+             NOTCH_OFF_RESET: "16,384 or 24,576"}
+    named.update({HANDOFF_RESET[name]: "%d or %d" % gains for name, gains in HANDOFF_GAINS.items()})
     if text in named:
         return named[text]
     if "'h" in text:

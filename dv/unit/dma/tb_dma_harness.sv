@@ -401,6 +401,7 @@ module tb_dma_harness
     slot_bus.slot_start = 1'b0;
     slot_bus.sample_n = '0;
     slot_bus.sample = '0;
+    slot_bus.notch_flag = '0;
     slot_bus.cycle = '0;
     raw_bus.valid = 1'b0;
     raw_bus.sample = '0;

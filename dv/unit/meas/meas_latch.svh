@@ -68,6 +68,7 @@ if (1) begin : meas_latch
         now_sample = now_sample + 1'b1;
         start = 1'b1;
         slot_bus.sample_n <= now_sample;
+        slot_bus.notch_flag <= NUM_ANTENNAS'($urandom());
       end
       slot_phase = (slot_phase + 1) % CYCLES_PER_SAMPLE;
     end
@@ -92,6 +93,8 @@ if (1) begin : meas_latch
   int answers;
   int free_countdown;
   sample_n_t free_samples[$];
+  logic [NUM_ANTENNAS-1:0] epoch_flags;
+  int notch_records[2];
 
   function automatic capture_t random_capture();
     capture_t c;
@@ -118,7 +121,8 @@ if (1) begin : meas_latch
   endfunction
 
   // Place the fields by the word table, not through the package struct
-  function automatic entry_t expected_record(int channel, sample_n_t epoch, capture_t c);
+  function automatic entry_t expected_record(int channel, sample_n_t epoch, capture_t c,
+                                             logic [NUM_ANTENNAS-1:0] flags);
     logic [ENTRY_WORDS-1:0][31:0] w;
     w = '0;
     w[0][7:0] = 8'h01;
@@ -134,6 +138,7 @@ if (1) begin : meas_latch
     w[3][19:16] = c.nco.ms_idx;
     w[3][23:20] = 4'(c.status.state);
     w[3][24] = c.antenna;
+    w[3][25] = (int'(c.antenna) < NUM_ANTENNAS) ? flags[c.antenna] : 1'b0;
     w[4][13:0] = c.nco.chip_idx;
     w[4][26:16] = c.nco.sec_idx;
     w[5] = c.nco.code_frac;
@@ -184,9 +189,10 @@ if (1) begin : meas_latch
       if (slot_bus.slot_start && arm_since >= 0 && slot_bus.sample_n == model_epoch && done_countdown < 0) begin
         check(arm_since <= cycle - CYCLES_PER_SAMPLE, $sformatf(
               "epoch %0d armed only %0d cycles ahead", model_epoch, cycle - arm_since));
+        epoch_flags = slot_bus.notch_flag;
         for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
           captured[ch] = random_capture();
-          if (captured[ch].active) expected.push_back(expected_record(ch, model_epoch, captured[ch]));
+          if (captured[ch].active) expected.push_back(expected_record(ch, model_epoch, captured[ch], epoch_flags));
         end
         done_countdown = DONE_CYCLE;
         captures++;
@@ -247,6 +253,7 @@ if (1) begin : meas_latch
         check(records.data == entry_t'(want), $sformatf(
               "record %0d\n got  %h\n want %h", records_seen, records.data, entry_t'(want)));
         check(got.entry_type == ENTRY_TYPE_MEAS && got.seq_num == 0, "type or seq_num");
+        notch_records[got.notch]++;
       end
     end
     if (rst_n && epoch_event) events_seen++;
@@ -347,6 +354,7 @@ if (1) begin : meas_latch
     captures = 0;
     records_seen = 0;
     events_seen = 0;
+    notch_records = '{0, 0};
     slot_phase = 0;
     relative_start = 1'b0;
     ready_random = 1'b0;
@@ -355,6 +363,7 @@ if (1) begin : meas_latch
     slot_bus.slot_start = 1'b0;
     slot_bus.sample_n = '0;
     slot_bus.sample = '0;
+    slot_bus.notch_flag = '0;
     slot_bus.cycle = '0;
     capture.done = 1'b0;
     capture.rvalid = 1'b0;
@@ -416,6 +425,10 @@ if (1) begin : meas_latch
 
     repeat (50) @(posedge clk);
     $display("meas_latch: %0d captures, %0d records", captures, records_seen);
+
+    // The notch bit took both values, so the records above checked it
+    $display("meas_latch: %0d records with the notch bit set, %0d clear", notch_records[1], notch_records[0]);
+    check(notch_records[0] > 0 && notch_records[1] > 0, "notch bit never changed in the records");
     $display("meas_latch: %0d passed, %0d failed", checks - errors, errors);
     $finish;
   end

@@ -22,6 +22,7 @@ module tb_mgr;
   kg_stream_if #(.T(loss_event_t)) loss_events ();
   kg_stream_if #(.T(acq_job_t)) acq_jobs ();
   kg_stream_if #(.T(acq_result_t)) acq_results ();
+  kg_notch_if notch ();
   acq_hint_t acq_hint;
   acq_banks_t acq_banks;
   handoff_cfg_t handoff_cfg;
@@ -31,6 +32,7 @@ module tb_mgr;
   logic cmd_error_event;
   logic job_refused_event;
   logic mgr_event;
+  logic notch_event;
 
   kg_chan_mgr dut (
       .clk              (clk),
@@ -45,13 +47,15 @@ module tb_mgr;
       .acq_hint         (acq_hint),
       .acq_banks        (acq_banks),
       .acq_results      (acq_results),
+      .notch            (notch),
       .handoff_cfg      (handoff_cfg),
       .reacq_cfg        (reacq_cfg),
       .event_pop        (event_pop),
       .status           (status),
       .cmd_error_event  (cmd_error_event),
       .job_refused_event(job_refused_event),
-      .mgr_event        (mgr_event)
+      .mgr_event        (mgr_event),
+      .notch_event      (notch_event)
   );
 
   always #5 clk = ~clk;
@@ -72,6 +76,7 @@ module tb_mgr;
   assign slot.cycle = CYCLE_IN_SLOT_W'(slot_cycle);
   assign slot.slot_start = (slot_cycle == 0);
   assign slot.sample = '0;
+  assign slot.notch_flag = '0;
 
   always @(posedge clk) begin
     cycle_count <= cycle_count + 1;
@@ -116,6 +121,8 @@ module tb_mgr;
   int error_events = 0;
   int refused_events = 0;
   int event_pushes = 0;
+  int notch_pushes = 0;
+  int notch_alone = 0;
 
   always @(negedge clk) begin
     int ch;
@@ -158,6 +165,8 @@ module tb_mgr;
     if (rst_n && cmd_error_event) error_events++;
     if (rst_n && job_refused_event) refused_events++;
     if (rst_n && mgr_event) event_pushes++;
+    if (rst_n && notch_event) notch_pushes++;
+    if (rst_n && notch_event && !mgr_event) notch_alone++;
   end
 
   int loop_ready_pct = 100;
@@ -312,6 +321,22 @@ module tb_mgr;
     acq_results.valid <= 1'b0;
   endtask
 
+  task automatic send_notch(notch_event_t notch_data);
+    @(negedge clk);
+    notch.valid = 1'b1;
+    notch.event_data = notch_data;
+    while (!notch.ready) @(negedge clk);
+    @(posedge clk);
+    notch.valid <= 1'b0;
+  endtask
+
+  task automatic pulse_notch_drop();
+    @(negedge clk);
+    notch.drop = 1'b1;
+    @(negedge clk);
+    notch.drop = 1'b0;
+  endtask
+
   task automatic pop_event(output mgr_event_t head, output bit valid);
     @(negedge clk);
     valid = status.event_valid;
@@ -346,6 +371,8 @@ module tb_mgr;
     host_jobs.valid <= 1'b0;
     loss_events.valid <= 1'b0;
     acq_results.valid <= 1'b0;
+    notch.valid <= 1'b0;
+    notch.drop <= 1'b0;
     engine_ready <= 1'b0;
     foreach (lane_reg_busy[c]) lane_reg_busy[c] = 1'b0;
     foreach (lane_last_load[l]) lane_last_load[l] = -1000;
@@ -367,6 +394,8 @@ module tb_mgr;
     error_events   = 0;
     refused_events = 0;
     event_pushes   = 0;
+    notch_pushes   = 0;
+    notch_alone    = 0;
   endtask
 
   // Random settings
@@ -1565,6 +1594,119 @@ module tb_mgr;
     check(late_starts == 0, $sformatf("%0d late starts", late_starts));
   endtask
 
+  // Host form of a notch event, from the event table of the specification
+  function automatic mgr_event_t notch_host_event(notch_event_t notch_data);
+    mgr_event_t expected;
+    expected = '0;
+    expected.kind = MGR_EVENT_NOTCH;
+    expected.channel = channel_t'(2 * int'(notch_data.antenna) + int'(notch_data.unit));
+    expected.gen = gen_t'(notch_data.notching);
+    expected.result.n0 = notch_data.sample_n;
+    return expected;
+  endfunction
+
+  function automatic notch_event_t random_notch();
+    notch_event_t notch_data;
+    notch_data.antenna = ANTENNA_W'($urandom_range(NUM_ANTENNAS - 1));
+    notch_data.unit = 1'($urandom());
+    notch_data.notching = 1'($urandom());
+    notch_data.sample_n = {16'($urandom()), 32'($urandom())};
+    return notch_data;
+  endfunction
+
+  task automatic expect_event(mgr_event_t expected, string what);
+    mgr_event_t head;
+    bit valid;
+    pop_event(head, valid);
+    check(valid, $sformatf("%s: no event in the window", what));
+    check(head == expected, $sformatf("%s: event kind %0d channel %0d gen %0d n0 %h, expected kind %0d channel %0d gen %0d n0 %h",
+                                      what, head.kind, head.channel, head.gen, head.result.n0, expected.kind,
+                                      expected.channel, expected.gen, expected.result.n0));
+  endtask
+
+  // Test: notch events through the event queue, with drops counted in both places
+  task automatic test_notch_event();
+    notch_event_t sent[$];
+    notch_event_t notch_data;
+    acq_job_t job;
+    acq_result_t result;
+    mgr_event_t expected;
+    int drops_before;
+
+    $display("%s: one event of every unit and antenna", name);
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int u = 0; u < NOTCH_UNITS; u++) begin
+        for (int state = 0; state < 2; state++) begin
+          notch_data = random_notch();
+          notch_data.antenna = ANTENNA_W'(a);
+          notch_data.unit = 1'(u);
+          notch_data.notching = 1'(state);
+          send_notch(notch_data);
+          wait_cycles(4);
+          expect_event(notch_host_event(notch_data), $sformatf("antenna %0d unit %0d state %0d", a, u, state));
+        end
+      end
+    end
+    check(notch_pushes == 4 * NUM_ANTENNAS && event_pushes == notch_pushes, $sformatf(
+          "%0d notch pulses and %0d event pulses for %0d events", notch_pushes, event_pushes, 4 * NUM_ANTENNAS));
+    check(notch_alone == 0, $sformatf("%0d notch pulses without an event pulse", notch_alone));
+
+    $display("%s: a search result and a notch event reaching their holding registers together", name);
+    job = random_job();
+    job.handoff = 1'b0;
+    result = make_result(job, 1'b0, 1000, 0, sample_now - 48'd5000, 0);
+    notch_data = random_notch();
+    fork
+      send_result(result);
+      begin
+        // Look a step after the negedge, once the result has been offered
+        do begin
+          @(negedge clk);
+          #1;
+        end while (!dut.result_event_valid);
+        notch.valid = 1'b1;
+        notch.event_data = notch_data;
+        check(notch.ready, "notch holding register free");
+        @(posedge clk);
+        notch.valid <= 1'b0;
+      end
+    join
+    wait_cycles(4);
+    expected = '0;
+    expected.kind = MGR_EVENT_RESULT;
+    expected.channel = job.channel;
+    expected.gen = job.gen;
+    expected.result = result;
+    expect_event(expected, "result ahead of the notch");
+    expect_event(notch_host_event(notch_data), "notch after the result");
+
+    $display("%s: a full queue and the front end's drop pulses", name);
+    drops_before = int'(status.event_drop_count);
+    notch_pushes = 0;
+    for (int k = 0; k < 6; k++) begin
+      notch_data = random_notch();
+      send_notch(notch_data);
+      if (k < 4) sent.push_back(notch_data);
+      wait_cycles(3);
+    end
+    for (int k = 0; k < 3; k++) begin
+      pulse_notch_drop();
+      wait_cycles(2);
+    end
+    fork
+      send_notch(random_notch());
+      pulse_notch_drop();
+    join
+    wait_cycles(4);
+    check(int'(status.event_drop_count) == drops_before + 7, $sformatf(
+          "drop count %0d, expected %0d", status.event_drop_count, drops_before + 7));
+    check(notch_pushes == 4, $sformatf("%0d notch pulses for 4 queued events", notch_pushes));
+    foreach (sent[k]) expect_event(notch_host_event(sent[k]), $sformatf("queued notch event %0d", k));
+    wait_cycles(2);
+    check(!status.event_valid, "queue empty after the queued events");
+    check(notch_alone == 0, $sformatf("%0d notch pulses without an event pulse", notch_alone));
+  endtask
+
   initial begin
     int unsigned seed;
     string seed_name;
@@ -1581,6 +1723,9 @@ module tb_mgr;
     loss_events.data = '0;
     acq_results.valid = 1'b0;
     acq_results.data = '0;
+    notch.valid = 1'b0;
+    notch.event_data = '0;
+    notch.drop = 1'b0;
     handoff_cfg = '0;
     reacq_cfg = '{
         coarse_bins: 4'd3,
@@ -1618,6 +1763,7 @@ module tb_mgr;
       "mgr_move_window": test_move_window();
       "mgr_reset": test_reset();
       "mgr_credit_full": test_credit_full();
+      "mgr_notch_event": test_notch_event();
       default: check(1'b0, $sformatf("unknown test '%s'", name));
     endcase
     if (name == "mgr_result_handoff") check(status.event_drop_count == '0, "no event dropped");

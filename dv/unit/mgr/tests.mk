@@ -63,3 +63,7 @@ TESTS += mgr_reacq_retry
 mgr_reacq_retry_BENCH := mgr
 mgr_reacq_retry_CI_SEEDS_verilator := amber
 mgr_reacq_retry_SEEDS := amber birch
+
+TESTS += mgr_notch_event
+mgr_notch_event_BENCH := mgr
+mgr_notch_event_SEEDS := amber

@@ -152,6 +152,7 @@ endtask
 // Status inputs
 task automatic status_clear();
   csr.fe_status = '0;
+  csr.notch_status = '0;
   csr.time_status = '0;
   csr.codegen_ready = 1'b0;
   csr.lane_status = '0;
@@ -169,6 +170,11 @@ endtask
 task automatic status_random();
   for (int a = 0; a < NUM_ANTENNAS; a++) begin
     csr.fe_status[a] = fe_status_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+    begin
+      logic [$bits(notch_status_t)-1:0] bits;
+      for (int k = 0; k < $bits(notch_status_t); k += 32) bits = (bits << 32) | $bits(notch_status_t)'($urandom());
+      csr.notch_status[a] = notch_status_t'(bits);
+    end
   end
   csr.time_status = time_status_t'({$urandom(), $urandom()});
   csr.codegen_ready = 1'($urandom());

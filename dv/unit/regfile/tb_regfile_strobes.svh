@@ -30,7 +30,7 @@ endfunction
 
 task automatic test_strobes();
   string strobes[4] = '{"ACQ_CLEAR", "EVENT_POP", "PPS_STEER", "TMARK_ACK"};
-  string irq_names[5] = '{"ACQ_DONE", "JOB_REFUSED", "SEC_SYNC", "MGR_EVENT", "PPS"};
+  string irq_names[6] = '{"ACQ_DONE", "JOB_REFUSED", "SEC_SYNC", "MGR_EVENT", "PPS", "NOTCH"};
   logic [31:0] data;
   acq_job_t job;
   mgr_event_t head;
