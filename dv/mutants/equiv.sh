@@ -1,0 +1,53 @@
+#!/usr/bin/env bash
+# Prove a surviving notch mutant equivalent to its module with the open equivalence passes
+set -euo pipefail
+
+id=$1
+top=$2
+row=$(grep -P "^$id\t" dv/mutants/mutants.tsv) || { echo "equiv: no row $id"; exit 1; }
+file=$(cut -f3 <<< "$row")
+line=$(cut -f4 <<< "$row")
+old=$(cut -f7 <<< "$row")
+new=$(cut -f8 <<< "$row")
+work=build/mutants/equiv-$id
+rm -rf "$work"
+mkdir -p "$work"
+
+# Plant the fault in a renamed copy of the module
+MUTANT_OLD=$old MUTANT_NEW=$new TOP=$top /usr/bin/python3 - "$file" "$line" "$work/mutant.sv" <<'PY'
+import os, re, sys
+lines = open(sys.argv[1]).read().split("\n")
+old, new, top = os.environ["MUTANT_OLD"], os.environ["MUTANT_NEW"], os.environ["TOP"]
+matches = [k for k, text in enumerate(lines) if text.strip() == old]
+if not matches:
+    sys.exit("equiv: the row's line is gone")
+k = min(matches, key=lambda k: abs(k - (int(sys.argv[2]) - 1)))
+lines[k] = lines[k].replace(old, new)
+text = re.sub(r"^module %s\b" % top, "module %s_mutant" % top, "\n".join(lines), flags=re.M)
+open(sys.argv[3], "w").write(text)
+PY
+
+# Read the notch sources with the survey build, then match and prove every output and register
+sources="rtl/build/survey/kg_build_pkg.sv rtl/pkg/kg_pkg.sv rtl/pkg/kg_csr_pkg.sv $(grep -h 'kg_fe_notch\|kg_fe_requant' rtl/frontend/kg_frontend.f | tr '\n' ' ')"
+cat > "$work/prove.ys" <<YS
+read_slang $sources $work/mutant.sv --top ${top}_mutant --top $top
+proc
+memory
+opt_clean
+async2sync
+equiv_make $top ${top}_mutant equiv
+hierarchy -top equiv
+opt_clean
+equiv_simple -seq 2
+equiv_induct -seq 2
+equiv_status -assert
+YS
+echo "equiv $id: proving $top against its mutant"
+if TMPDIR=/tmp yosys -q -l "$work/prove.log" "$work/prove.ys" > /dev/null 2>&1; then
+  grep -q "Equivalence successfully proven" "$work/prove.log"
+  echo "equiv $id: equivalent"
+else
+  tail -n 5 "$work/prove.log"
+  echo "equiv $id: FAIL, not proved"
+  exit 1
+fi
