@@ -30,6 +30,7 @@ module kg_meas_latch
     SCHED_CHECK,
     SCHED_BORROW,
     SCHED_ALIGN,
+    SCHED_NEGATE,
     SCHED_FINISH,
     SCHED_LOAD,
     SCHED_RUN
@@ -147,15 +148,16 @@ module kg_meas_latch
             sched_state <= SCHED_ALIGN;
           end
         end
+        // Leave the last step's decode to the state, so that the remainder's adders share no select
         SCHED_ALIGN: begin
-          if (steps_left != '0) begin
-            dividend <= dividend << 1;
-            remainder  <= remainder_trial[PERIOD_W] ? remainder_shifted[PERIOD_W-1:0] : remainder_trial[PERIOD_W-1:0];
-            steps_left <= steps_left - 1'b1;
-          end else begin
-            remainder   <= (remainder == '0) ? '0 : period - remainder;
-            sched_state <= SCHED_FINISH;
-          end
+          dividend   <= dividend << 1;
+          remainder  <= remainder_trial[PERIOD_W] ? remainder_shifted[PERIOD_W-1:0] : remainder_trial[PERIOD_W-1:0];
+          steps_left <= steps_left - 1'b1;
+          if (steps_left == STEP_W'(1)) sched_state <= SCHED_NEGATE;
+        end
+        SCHED_NEGATE: begin
+          remainder   <= (remainder == '0) ? '0 : period - remainder;
+          sched_state <= SCHED_FINISH;
         end
         // Load the aligned epoch a cycle after its sum, so the sum does not share the adder of the run
         SCHED_FINISH: begin
