@@ -54,6 +54,7 @@ module kg_loop_filter
   localparam int HALF_W = ACC_W / 2;
   localparam int SPLIT_W = 12;
   localparam int SCALED_PART_W = DISC_W + SPLIT_W + 8;
+  localparam int FREQ_COEF_W = COEF_W + EPOCHS_W + 2 * PULLIN_SHIFT_MAX;
   localparam logic signed [ACC_W-1:0] RATE_HALF_LSB = ACC_W'(1) <<< (FREQ_FRAC_W - 1);
 
   // round(2^32 / 1540), carrier to chip rate
@@ -62,14 +63,16 @@ module kg_loop_filter
   localparam logic signed [AID_GAIN_W-1:0] AID_GAIN_LOWER = AID_GAIN & AID_GAIN_W'((1 << SPLIT_W) - 1);
 
   logic signed [PROD_W-1:0] pll_prop;
-  logic signed [DISC_W+COEF_W+EPOCHS_W:0] pll_freq;
+  logic signed [DISC_W-1:0] freq_error;
+  logic [FREQ_COEF_W-1:0] freq_coef_scaled;
+  logic signed [DISC_W+FREQ_COEF_W-SPLIT_W:0] pll_freq_upper;
+  logic signed [DISC_W+SPLIT_W:0] pll_freq_lower;
   logic signed [DISC_W+COEF_W+2*EPOCHS_W-SPLIT_W:0] pll_accel_upper;
   logic signed [DISC_W+SPLIT_W:0] pll_accel_lower;
   logic [COEF_W+PULLIN_SHIFT_MAX-1:0] fll_freq_coef;
   logic [COEF_W+2*PULLIN_SHIFT_MAX-1:0] fll_accel_coef;
   logic signed [PROD_W+PULLIN_SHIFT_MAX-1:0] fll_freq;
   logic signed [PROD_W+2*PULLIN_SHIFT_MAX-1:0] fll_accel;
-  logic signed [ACC_W-1:0] pll_freq_scaled;
   logic signed [SCALED_PART_W-1:0] pll_accel_upper_scaled;
   logic signed [SCALED_PART_W-1:0] pll_accel_lower_scaled;
   logic signed [ACC_W-1:0] freq_step;
@@ -91,7 +94,6 @@ module kg_loop_filter
   logic signed [CARR_RATE_W-1:0] aid_rate;
   logic signed [CARR_RATE_W-1:0] rate_next;
   logic signed [ACC_W-1:0] prop_term;
-  logic signed [ACC_W-1:0] pll_freq_wide;
   logic signed [SCALED_PART_W-1:0] pll_accel_upper_wide;
   logic signed [SCALED_PART_W-1:0] pll_accel_lower_wide;
   logic [PULLIN_SHIFT_W-1:0] wide_shift;
@@ -108,7 +110,6 @@ module kg_loop_filter
   assign rate_next = hold ? held_rate : CARR_RATE_W'((acc_freq_next + prop_term) >>> FREQ_FRAC_W);
 
   assign wide_shift = widen.pll;
-  assign pll_freq_wide = ACC_W'(pll_freq);
   assign pll_accel_upper_wide = SCALED_PART_W'(pll_accel_upper);
   assign pll_accel_lower_wide = SCALED_PART_W'(pll_accel_lower);
 
@@ -119,20 +120,32 @@ module kg_loop_filter
       fll_accel_coef <= (COEF_W + 2 * PULLIN_SHIFT_MAX)'(cfg.fll_k2) << (2 * wide_shift);
     end
 
+    // Scale the frequency coefficient to 10 ms dumps, or widen it early in pull-in. The product is
+    // formed a step later from a copy of the error, which keeps the shift off the multiplier.
+    if (step[3]) begin
+      freq_error <= pll_error;
+      freq_coef_scaled <= long_dump ? (FREQ_COEF_W'(freq_coef) << 3) + (FREQ_COEF_W'(freq_coef) << 1) :
+          FREQ_COEF_W'(freq_coef) << (2 * wide_shift);
+    end
+
     // Multiply PLL error, with coefficients already scaled by the coherent epochs. The acceleration
     // product is taken in two parts, because the full width misses the clock, and summed in the next step.
     if (step[3]) begin
       pll_prop        <= pll_error * $signed({1'b0, cfg.pll_k1});
-      pll_freq        <= pll_error * $signed({1'b0, freq_coef});
       pll_accel_upper <= pll_error * $signed({1'b0, accel_coef[COEF_W+2*EPOCHS_W-1:SPLIT_W]});
       pll_accel_lower <= pll_error * $signed({1'b0, accel_coef[SPLIT_W-1:0]});
     end
 
-    // Multiply FLL error and scale the PLL terms to 10 ms dumps, or widen them early in pull-in. The two
-    // acceleration parts are scaled apart and joined in the next step, so that the join and the scaling are
-    // not in one cycle.
+    // Multiply the scaled frequency coefficient in two parts
     if (step[4]) begin
-      pll_freq_scaled <= long_dump ? (pll_freq_wide <<< 3) + (pll_freq_wide <<< 1) : pll_freq_wide <<< (2 * wide_shift);
+      pll_freq_upper <= freq_error * $signed({1'b0, freq_coef_scaled[FREQ_COEF_W-1:SPLIT_W]});
+      pll_freq_lower <= freq_error * $signed({1'b0, freq_coef_scaled[SPLIT_W-1:0]});
+    end
+
+    // Multiply FLL error and scale the PLL acceleration to 10 ms dumps, or widen it early in pull-in. The
+    // two acceleration parts are scaled apart and joined in the next step, so that the join and the scaling
+    // are not in one cycle.
+    if (step[4]) begin
       pll_accel_upper_scaled <= long_dump ? (pll_accel_upper_wide <<< 6) + (pll_accel_upper_wide <<< 5) +
           (pll_accel_upper_wide <<< 2) : pll_accel_upper_wide <<< (3 * wide_shift);
       pll_accel_lower_scaled <= long_dump ? (pll_accel_lower_wide <<< 6) + (pll_accel_lower_wide <<< 5) +
@@ -151,7 +164,7 @@ module kg_loop_filter
 
     // Sum the integrator inputs
     if (step[5]) begin
-      freq_step <= pll_freq_scaled + (fll_freq_wide <<< FLL_SHIFT);
+      freq_step <= (ACC_W'(pll_freq_upper) <<< SPLIT_W) + ACC_W'(pll_freq_lower) + (fll_freq_wide <<< FLL_SHIFT);
       accel_step <= (ACC_W'(pll_accel_upper_scaled) <<< SPLIT_W) + ACC_W'(pll_accel_lower_scaled) +
           (fll_accel_wide <<< FLL_SHIFT);
     end

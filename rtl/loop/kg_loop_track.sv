@@ -74,7 +74,8 @@ module kg_loop_track
   localparam logic [SOFT_COUNT_W-1:0] SYMBOL_MS = 4'd10;
   localparam int SLL_SHIFT = 4;
   localparam int SLL_PROD_W = DISC_W + COEF_W + 5;
-  localparam int SLL_SPLIT_W = COEF_W / 2;
+  localparam int SLL_COEF_W = COEF_W + 4;
+  localparam int SLL_SPLIT_W = SLL_COEF_W / 2;
   localparam int SLL_PART_W = DISC_W + SLL_SPLIT_W + 1;
   localparam logic signed [SUBC_OFS_W-1:0] QUARTER_PERIOD = 32'sh4000_0000;
   localparam logic signed [SUBC_OFS_W-1:0] HALF_PERIOD = 32'sh8000_0000;
@@ -189,7 +190,7 @@ module kg_loop_track
   logic [CN0_W-1:0] cn0;
   logic signed [SLL_PART_W-1:0] sll_upper;
   logic signed [SLL_PART_W-1:0] sll_lower;
-  logic signed [SLL_PROD_W-1:0] sll_terms[4];
+  logic [SLL_COEF_W-1:0] sll_coef;
   logic signed [SUBC_OFS_W-1:0] subc_ofs_next;
   logic signed [SUBC_OFS_W-1:0] subc_ofs_stepped;
   logic [COUNT_W-1:0] side_count_next;
@@ -526,17 +527,21 @@ module kg_loop_track
       if (row.sub_dump && !hold) prev_disc_next <= pll_disc - DISC_W'(push_sum >>> PUSH_SHIFT);
     end
 
-    // Subcarrier loop on the divider's first result, with the gain in two parts
+    // Subcarrier loop on the divider's first result, with the gain scaled beforehand and taken in two parts
+    if (step[10]) begin
+      sll_coef <= row.sub_dump ? SLL_COEF_W'(row.cfg.sll_k1) << widen.sll :
+          (SLL_COEF_W'(row.cfg.sll_k1) << 3) + (SLL_COEF_W'(row.cfg.sll_k1) << 1);
+    end
     if (step[11]) begin
-      sll_upper <= quotient * $signed({1'b0, row.cfg.sll_k1[COEF_W-1:SLL_SPLIT_W]});
-      sll_lower <= quotient * $signed({1'b0, row.cfg.sll_k1[SLL_SPLIT_W-1:0]});
+      sll_upper <= quotient * $signed({1'b0, sll_coef[SLL_COEF_W-1:SLL_SPLIT_W]});
+      sll_lower <= quotient * $signed({1'b0, sll_coef[SLL_SPLIT_W-1:0]});
     end
 
-    // Join the parts, the 10 ms scaling and the offset in one sum. The offset enters above the shift,
-    // which leaves the truncated result as it was, so that no carry chain follows another.
+    // Join the parts and the offset in one sum. The offset enters above the shift, which leaves the
+    // truncated result as it was, so that no carry chain follows another.
     if (step[12]) begin
-      subc_ofs_next <= stream ? row.subc_ofs : SUBC_OFS_W'((sll_terms[0] + sll_terms[1] + sll_terms[2] +
-          sll_terms[3] + (SLL_PROD_W'(row.subc_ofs) <<< SLL_SHIFT)) >>> SLL_SHIFT);
+      subc_ofs_next <= stream ? row.subc_ofs : SUBC_OFS_W'(((SLL_PROD_W'(sll_upper) <<< SLL_SPLIT_W) +
+          SLL_PROD_W'(sll_lower) + (SLL_PROD_W'(row.subc_ofs) <<< SLL_SHIFT)) >>> SLL_SHIFT);
     end
 
     // Step half a period off a side peak
@@ -593,11 +598,6 @@ module kg_loop_track
 
   assign data_polarized = row.polarity ? -data_i : data_i;
   assign widen = pullin_widen(pullin_cfg, row.state == TRACK_PULL_IN, row.pull_count);
-  assign sll_terms[0] = row.sub_dump ? SLL_PROD_W'(sll_upper) <<< (SLL_SPLIT_W + 32'(widen.sll)) :
-      SLL_PROD_W'(sll_upper) <<< (SLL_SPLIT_W + 3);
-  assign sll_terms[1] = row.sub_dump ? '0 : SLL_PROD_W'(sll_upper) <<< (SLL_SPLIT_W + 1);
-  assign sll_terms[2] = row.sub_dump ? SLL_PROD_W'(sll_lower) <<< widen.sll : SLL_PROD_W'(sll_lower) <<< 3;
-  assign sll_terms[3] = row.sub_dump ? '0 : SLL_PROD_W'(sll_lower) <<< 1;
   assign phase_step = pll_disc[DISC_W-2:0] - row.prev_disc[DISC_W-2:0];
   assign average_shift = row.sub_dump ? AVERAGE_SHIFT_SHORT : AVERAGE_SHIFT_LONG;
   assign pll_error_step = $signed({1'b0, pll_error} - {1'b0, row.pll_error_average});
