@@ -60,6 +60,7 @@ module kg_meas_latch
   logic [PERIOD_W-1:0] remainder;
   logic [PERIOD_W:0] remainder_shifted;
   logic [PERIOD_W:0] remainder_trial;
+  logic [PERIOD_W-1:0] remainder_negated;
   logic [STEP_W-1:0] steps_left;
 
   logic epoch_late;
@@ -106,6 +107,8 @@ module kg_meas_latch
   // Step the alignment remainder
   assign remainder_shifted = {remainder, dividend[SAMPLE_N_W-1]};
   assign remainder_trial = remainder_shifted - {1'b0, period};
+  // Keep the negation on an adder of its own, which synthesis would otherwise share with the trial
+  assign remainder_negated = (remainder == '0) ? '0 : period - remainder;
 
   // Schedule epochs
   always_ff @(posedge clk) begin
@@ -148,7 +151,7 @@ module kg_meas_latch
             sched_state <= SCHED_ALIGN;
           end
         end
-        // Leave the last step's decode to the state, so that the remainder's adders share no select
+        // Leave the last step's decode to the state, off the remainder's adder
         SCHED_ALIGN: begin
           dividend   <= dividend << 1;
           remainder  <= remainder_trial[PERIOD_W] ? remainder_shifted[PERIOD_W-1:0] : remainder_trial[PERIOD_W-1:0];
@@ -156,7 +159,7 @@ module kg_meas_latch
           if (steps_left == STEP_W'(1)) sched_state <= SCHED_NEGATE;
         end
         SCHED_NEGATE: begin
-          remainder   <= (remainder == '0) ? '0 : period - remainder;
+          remainder   <= remainder_negated;
           sched_state <= SCHED_FINISH;
         end
         // Load the aligned epoch a cycle after its sum, so the sum does not share the adder of the run
