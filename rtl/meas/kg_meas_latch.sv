@@ -61,6 +61,10 @@ module kg_meas_latch
   logic [PERIOD_W:0] remainder_shifted;
   logic [PERIOD_W:0] remainder_trial;
   logic [PERIOD_W-1:0] remainder_negated;
+  logic no_alignment;
+  logic remainder_clear;
+  logic remainder_step;
+  logic remainder_negate;
   logic [STEP_W-1:0] steps_left;
 
   logic epoch_late;
@@ -107,8 +111,31 @@ module kg_meas_latch
   // Step the alignment remainder
   assign remainder_shifted = {remainder, dividend[SAMPLE_N_W-1]};
   assign remainder_trial = remainder_shifted - {1'b0, period};
-  // Keep the negation on an adder of its own, which synthesis would otherwise share with the trial
   assign remainder_negated = (remainder == '0) ? '0 : period - remainder;
+  assign no_alignment = high_borrow || (low_borrow && dividend[SAMPLE_N_W-1:HALF_N_W] == '0) || dividend == '0;
+
+  // Step the remainder on flags of its own, because the state decode's fan-out missed the clock in
+  // front of the remainder's adder
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      remainder_clear  <= 1'b0;
+      remainder_step   <= 1'b0;
+      remainder_negate <= 1'b0;
+      remainder        <= '0;
+    end else begin
+      remainder_clear  <= sched_state == SCHED_CHECK;
+      remainder_step   <= (sched_state == SCHED_BORROW && !no_alignment) ||
+          (sched_state == SCHED_ALIGN && steps_left != STEP_W'(1));
+      remainder_negate <= sched_state == SCHED_ALIGN && steps_left == STEP_W'(1);
+      if (remainder_step) begin
+        remainder <= remainder_trial[PERIOD_W] ? remainder_shifted[PERIOD_W-1:0] : remainder_trial[PERIOD_W-1:0];
+      end else if (remainder_negate) begin
+        remainder <= remainder_negated;
+      end else if (remainder_clear) begin
+        remainder <= '0;
+      end
+    end
+  end
 
   // Schedule epochs
   always_ff @(posedge clk) begin
@@ -121,7 +148,6 @@ module kg_meas_latch
       dividend <= '0;
       low_borrow <= 1'b0;
       high_borrow <= 1'b0;
-      remainder <= '0;
       steps_left <= '0;
     end else begin
       unique case (sched_state)
@@ -142,24 +168,20 @@ module kg_meas_latch
           sched_state <= SCHED_BORROW;
         end
         SCHED_BORROW: begin
-          if (high_borrow || (low_borrow && dividend[SAMPLE_N_W-1:HALF_N_W] == '0) || dividend == '0) begin
+          if (no_alignment) begin
             sched_state <= SCHED_RUN;
           end else begin
             dividend[SAMPLE_N_W-1:HALF_N_W] <= dividend[SAMPLE_N_W-1:HALF_N_W] - HALF_N_W'(low_borrow);
-            remainder <= '0;
             steps_left <= STEP_W'(SAMPLE_N_W);
             sched_state <= SCHED_ALIGN;
           end
         end
-        // Leave the last step's decode to the state, off the remainder's adder
         SCHED_ALIGN: begin
           dividend   <= dividend << 1;
-          remainder  <= remainder_trial[PERIOD_W] ? remainder_shifted[PERIOD_W-1:0] : remainder_trial[PERIOD_W-1:0];
           steps_left <= steps_left - 1'b1;
           if (steps_left == STEP_W'(1)) sched_state <= SCHED_NEGATE;
         end
         SCHED_NEGATE: begin
-          remainder   <= remainder_negated;
           sched_state <= SCHED_FINISH;
         end
         // Load the aligned epoch a cycle after its sum, so the sum does not share the adder of the run
