@@ -1,6 +1,7 @@
 // Notch cascade checker
 
 module kg_fe_notch_chk
+  import kg_build_pkg::*;
   import kg_pkg::*;
   import kg_csr_pkg::*;
   import kg_fe_notch_pkg::*;
@@ -45,8 +46,12 @@ module kg_fe_notch_chk
         section_in_valid[section] && section_in_held[section] && section_notching[section] |=>
         section_out_x[section] == '0);
 
-    c_y_saturated :
-    cover property (@(posedge clk) disable iff (!rst_n) section_out_valid[section] && y_clipped[section]);
+    // Leave this cover out of a build with 2-bit input, because y never reaches its limit there
+    if (!REAL_IF_INPUT) begin : g_y_limit
+      c_y_saturated :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          section_out_valid[section] && y_clipped[section] && section_notching[section]);
+    end
 
     if (section % PAIR == 0) begin : g_lead
       c_bound_reject :

@@ -83,7 +83,13 @@ if (1) begin : fe_notch_clip
     cfg.level = 8'd0;
     for (int a = 0; a < NA; a++) change_notch(a, cfg);
     wait_slots(1000);
-    for (int a = 0; a < NA; a++) $display("fe_notch_clip: %s", notch_summary(a));
+    for (int a = 0; a < NA; a++) begin
+      $display("fe_notch_clip: %s", notch_summary(a));
+      for (int unit = 0; unit < NOTCH_UNITS; unit++) begin
+        $display("fe_notch_clip: antenna %0d unit %0d clip_count %0d, model %0d", a, unit,
+                 notch_status[a].unit[unit].clip_count, models[a].notch.clip_count[unit]);
+      end
+    end
     finish("fe_notch_clip");
   end
 end

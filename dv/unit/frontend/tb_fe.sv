@@ -21,6 +21,7 @@ module tb_fe;
   `include "fe_reset_tail.svh"
   `include "fe_notch_modes.svh"
   `include "fe_notch_engage.svh"
+  `include "fe_notch_settings.svh"
   `include "fe_notch_blank.svh"
   `include "fe_notch_bound.svh"
   `include "fe_notch_clip.svh"
@@ -43,6 +44,7 @@ module tb_fe;
       "fe_reset_tail",
       "fe_notch_modes",
       "fe_notch_engage",
+      "fe_notch_settings",
       "fe_notch_blank",
       "fe_notch_bound",
       "fe_notch_clip",

@@ -52,6 +52,10 @@ TESTS += fe_notch_engage
 fe_notch_engage_BENCH := fe
 fe_notch_engage_SEEDS := amber birch
 
+TESTS += fe_notch_settings
+fe_notch_settings_BENCH := fe
+fe_notch_settings_SEEDS := amber birch
+
 TESTS += fe_notch_blank
 fe_notch_blank_BENCH := fe
 fe_notch_blank_SEEDS := amber birch
