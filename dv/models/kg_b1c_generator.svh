@@ -13,6 +13,7 @@ class kg_b1c_generator;
   longint pulse_period;
   longint pulse_width;
   real pulse_levels[$];
+  kg_interferer interferers[$];
 
   function new(real sample_rate_hz, bit real_if, longint unsigned seed);
     this.sample_rate_hz = sample_rate_hz;
@@ -42,6 +43,15 @@ class kg_b1c_generator;
 
   function void add(kg_b1c_satellite satellite);
     satellites.push_back(satellite);
+  endfunction
+
+  function void add_interferer(kg_interferer interferer);
+    interferers.push_back(interferer);
+  endfunction
+
+  // Sum of the interferers in one antenna's sample k
+  function void interference(int antenna, longint k, inout real i, inout real q);
+    foreach (interferers[j]) interferers[j].add_to(antenna, k, sample_rate_hz, real_if, if_sign, i, q);
   endfunction
 
   // Instant of an antenna's sample k on the antenna 0 time axis
@@ -81,6 +91,7 @@ class kg_b1c_generator;
       i = $sqrt(2.0) * mixed + pulse(k);
       q = 0.0;
       if (noise_enable) i += noise_rms * noise[antenna].gaussian();
+      interference(antenna, k, i, q);
       return;
     end
     i = sum_i + pulse(k);
@@ -89,5 +100,6 @@ class kg_b1c_generator;
       i += noise_rms * noise[antenna].gaussian();
       q += noise_rms * noise[antenna].gaussian();
     end
+    interference(antenna, k, i, q);
   endfunction
 endclass

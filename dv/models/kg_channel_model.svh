@@ -17,6 +17,48 @@ typedef struct {
 
 localparam longint KG_FRAC_ONE = 64'd1 << 32;
 
+typedef struct {
+  int gen;
+  longint dump;
+  longint apply;
+  longint effect;
+  int carr_rate;
+  int unsigned code_rate;
+  int subc_ofs;
+} kg_observed_update_t;
+
+// Loop updates as the lanes' update port took them, filled by the update watch
+class kg_update_log;
+  static kg_observed_update_t entries[MAX_CHANNELS][$];
+  static int late;
+
+  static function void clear();
+    for (int c = 0; c < MAX_CHANNELS; c++) entries[c].delete();
+  endfunction
+
+  static function void add(int channel, kg_observed_update_t update);
+    entries[channel].push_back(update);
+    if (update.effect != update.apply) late++;
+  endfunction
+
+  // Drop every entry of another generation, which the lane discards
+  static function void keep_generation(int channel, int gen);
+    kg_observed_update_t kept[$];
+    for (int i = 0; i < entries[channel].size(); i++) begin
+      if (entries[channel][i].gen == gen) kept.push_back(entries[channel][i]);
+    end
+    entries[channel] = kept;
+  endfunction
+
+  // Return the index of the update for the dump at a sample, or -1
+  static function int find_dump(int channel, int gen, longint dump);
+    for (int i = entries[channel].size() - 1; i >= 0; i--) begin
+      if (entries[channel][i].gen == gen && entries[channel][i].dump == dump) return i;
+    end
+    return -1;
+  endfunction
+endclass
+
 class kg_channel_model;
   int channel;
   int gen;
@@ -64,6 +106,7 @@ class kg_channel_model;
     kg_weil_code::fill(1'b0, data_w, data_p, data_chips);
     kg_weil_code::fill(1'b0, pilot_w, pilot_p, pilot_chips);
     kg_weil_code::fill(1'b1, secondary_w, secondary_p, secondary_chips);
+    kg_update_log::keep_generation(channel, gen);
     start_known = 1'b0;
     steps.delete();
     last_dump = -1;
@@ -134,6 +177,15 @@ class kg_channel_model;
   function chan_status_t status_at(longint s);
     int i = step_at(s);
     return (i < 0) ? chan_status_t'('0) : steps[i].status;
+  endfunction
+
+  // Subcarrier offset used for sample s, from the last observed update applied by then (0 after a START)
+  function int subc_ofs_at(longint s);
+    for (int i = kg_update_log::entries[channel].size() - 1; i >= 0; i--) begin
+      kg_observed_update_t update = kg_update_log::entries[channel][i];
+      if (update.gen == gen && update.effect <= s) return update.subc_ofs;
+    end
+    return 0;
   endfunction
 
   // Code phase used for sample s, in 2^-32 chip from chip 0 of the reference period

@@ -10,6 +10,7 @@ class kg_quantizer;
   real target_db;
   real applied_db;
   int  gain_code;
+  real offset_levels[2];
 
   function new(bit real_if, real input_rms);
     this.real_if = real_if;
@@ -21,6 +22,8 @@ class kg_quantizer;
     target_db = 0.0;
     applied_db = 0.0;
     gain_code = nominal_code;
+    offset_levels[0] = 0.0;
+    offset_levels[1] = 0.0;
   endfunction
 
   function void set_gain_code(int code);
@@ -61,10 +64,11 @@ class kg_quantizer;
     return code[1] ? -size : size;
   endfunction
 
-  // Return the packed raw sample ({i, q} in survey, {sign, magnitude} in lite)
+  // Return the packed raw sample ({i, q} in survey, {sign, magnitude} in lite). The ADC offset is in levels and
+  // comes after the gain
   function logic [7:0] quantize(real i, real q);
     real gain = scale();
-    if (real_if) return {6'd0, code2(i * gain)};
-    return {code4(i * gain), code4(q * gain)};
+    if (real_if) return {6'd0, code2(i * gain + offset_levels[0])};
+    return {code4(i * gain + offset_levels[0]), code4(q * gain + offset_levels[1])};
   endfunction
 endclass

@@ -48,7 +48,7 @@ class kg_tap_model;
     int late;
     int b;
     int a;
-    int unsigned phi = code.frac;
+    int unsigned phi = code.frac + model.subc_ofs_at(s);
     longint unsigned carry_sum = longint'(code.frac) + longint'(code_offset);
 
     carrier_lut(carr_phase, c, sn);

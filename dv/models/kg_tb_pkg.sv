@@ -23,6 +23,7 @@ package kg_tb_pkg;
   `include "kg_tb_random.svh"
   `include "kg_weil_code.svh"
   `include "kg_b1c_satellite.svh"
+  `include "kg_interferer.svh"
   `include "kg_b1c_generator.svh"
   `include "kg_quantizer.svh"
   `include "kg_axi_burst.svh"

@@ -196,10 +196,18 @@ module kg_tb_env
   int meas_checked;
   int taps_checked;
   int taps_unchecked;
+  int offset_taps;
+  int offset_meas;
   int track_count[MAX_CHANNELS];
   int meas_count[MAX_CHANNELS];
   longint last_track_sample;
   int last_track_channel;
+
+  // Notching spans of each antenna and unit from the notch events, and the record flag's hold after them
+  longint notch_first[2][NOTCH_UNITS][$];
+  longint notch_last[2][NOTCH_UNITS][$];
+  longint notch_settle[2];
+  int notch_flag_set;
 
   initial begin
     clk_core = 1'b0;
@@ -228,6 +236,10 @@ module kg_tb_env
   endfunction
 
   task automatic finish();
+    $display("%s: %0d tracking records, %0d measurements and %0d tap sets checked, %0d tap sets not checked",
+             test_name, track_checked, meas_checked, taps_checked, taps_unchecked);
+    $display("%s: %0d tap sets and %0d measurements with a subcarrier offset, %0d loop updates taken late", test_name,
+             offset_taps, offset_meas, kg_update_log::late);
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);
     $finish;
   endtask
@@ -251,6 +263,9 @@ module kg_tb_env
     generator.antenna_delay_s[1] = 1.5e-9 * real'(random.range(1, 100));
     generator.antenna_offset_s[1] = 0.0;
     u_memory.seed(seed);
+    notch_clear();
+    notch_settle[0] = REAL_IF_INPUT ? 49_104_000 : 122_760_000;
+    notch_settle[1] = notch_settle[0];
     foreach (models[c]) begin
       models[c] = new(c);
       expected_gen[c] = 0;
@@ -714,6 +729,7 @@ module kg_tb_env
       else begin
         int prompt = FULL_QMBOC ? TAP_QMBOC_P : TAP_PILOT_P;
         taps_checked++;
+        if (model.subc_ofs_at(first) != 0 || model.subc_ofs_at(sample - 1) != 0) offset_taps++;
         ok = record.pilot_i == 32'(taps[prompt][0]) && record.pilot_q == 32'(taps[prompt][1]) &&
             record.data_i == 32'(taps[TAP_DATA_P][0]) && record.data_q == 32'(taps[TAP_DATA_P][1]);
         check(ok, $sformatf(
@@ -735,6 +751,31 @@ module kg_tb_env
 
     track_count[channel]++;
 
+    // Rates and offset as in the lanes' update for this dump
+    begin
+      int index = kg_update_log::find_dump(channel, int'(record.gen), sample);
+      kg_observed_update_t update;
+      if (index >= 0) update = kg_update_log::entries[channel][index];
+      ok = index >= 0 && record.carr_rate == update.carr_rate && record.code_rate == update.code_rate &&
+          record.subc_ofs == update.subc_ofs;
+      if (!ok || !quiet) begin
+        check(ok, $sformatf(
+              "channel %0d record at %0d: rates %0d %0d subc_ofs %0d (update %0s %0d %0d %0d)",
+              channel,
+              sample,
+              record.carr_rate,
+              record.code_rate,
+              record.subc_ofs,
+              (index >= 0) ? "seen" : "missing",
+              update.carr_rate,
+              update.code_rate,
+              update.subc_ofs
+              ));
+      end else begin
+        passed++;
+      end
+    end
+
     // Update applied D samples later
     begin
       chan_status_t status;
@@ -749,6 +790,38 @@ module kg_tb_env
       model.add_update(sample + apply_delay, record.carr_rate, record.code_rate, !locked_once[channel], status);
     end
     interval_start[channel] = sample;
+  endfunction
+
+  function automatic void notch_clear();
+    for (int a = 0; a < 2; a++) begin
+      for (int u = 0; u < NOTCH_UNITS; u++) begin
+        notch_first[a][u].delete();
+        notch_last[a][u].delete();
+      end
+    end
+  endfunction
+
+  // Open or close a unit's notching span at the first sample in its new state
+  function automatic void notch_event(int antenna, int unit, bit notching, longint sample);
+    int spans = notch_first[antenna][unit].size();
+    bit is_open = spans > 0 && notch_last[antenna][unit][spans-1] < 0;
+    if (notching && !is_open) begin
+      notch_first[antenna][unit].push_back(sample);
+      notch_last[antenna][unit].push_back(-1);
+    end else if (!notching && is_open) begin
+      notch_last[antenna][unit][spans-1] = sample - 1;
+    end
+  endfunction
+
+  // The record flag of sample n: a unit notches n, or n is at most settle samples after a notched sample
+  function automatic bit notch_flag_expected(int antenna, longint n);
+    for (int u = 0; u < NOTCH_UNITS; u++) begin
+      for (int i = 0; i < notch_first[antenna][u].size(); i++) begin
+        longint last = notch_last[antenna][u][i];
+        if (n >= notch_first[antenna][u][i] && (last < 0 || n - last <= notch_settle[antenna])) return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Check one measurement record against the channel model
@@ -784,14 +857,17 @@ module kg_tb_env
     code = model.code_state(sample);
     status = model.status_at(sample);
     ok = int'(record.chip_idx) == code.chip && record.code_frac == code.frac && int'(record.ms_idx) == code.ms &&
-        int'(record.sec_idx) == code.sec && carrier == model.carrier(sample) &&
-        record.carr_rate == model.carr_rate_at(sample) && record.code_rate == model.code_rate_at(sample) &&
-        record.subc_ofs == 0 && record.cn0 == status.cn0 && int'(record.track_state) == int'(status.state) &&
+        int'(record.sec_idx) == code.sec && carrier == model.carrier(sample) && record.carr_rate ==
+        model.carr_rate_at(sample) && record.code_rate == model.code_rate_at(sample) && record.subc_ofs ==
+        model.subc_ofs_at(sample) && record.cn0 == status.cn0 && int'(record.track_state) == int'(status.state) &&
         record.flags[4:0] == {status.sec_sync, status.code_lock, status.fll_lock, status.pll_lock, status.polarity} &&
-        int'(record.antenna) == model.antenna_at(sample);
+        int'(record.antenna) == model.antenna_at(sample) &&
+        record.notch == notch_flag_expected(int'(record.antenna), sample);
+    if (record.notch) notch_flag_set++;
+    if (record.subc_ofs != 0) offset_meas++;
     if (!ok || !quiet) begin
       check(ok, $sformatf(
-            "channel %0d measurement at %0d: chip %0d frac %h ms %0d sec %0d carrier %h rate %0d (expected %0d %h %0d %0d %h %0d)",
+            "channel %0d measurement at %0d: chip %0d frac %h ms %0d sec %0d carrier %h rate %0d subc_ofs %0d notch %0d (expected %0d %h %0d %0d %h %0d %0d %0d)",
             channel,
             sample,
             record.chip_idx,
@@ -800,6 +876,8 @@ module kg_tb_env
             record.sec_idx,
             carrier,
             record.carr_rate,
+            record.subc_ofs,
+            record.notch,
             code.chip,
             code.frac,
             code.ms,
@@ -809,6 +887,12 @@ module kg_tb_env
             ),
             model.carr_rate_at(
                 sample
+            ),
+            model.subc_ofs_at(
+                sample
+            ),
+            notch_flag_expected(
+                int'(record.antenna), sample
             )
             ));
     end else begin
@@ -839,6 +923,7 @@ module kg_tb_env
     repeat (reset_cycles) @(posedge clk_core);
     rst_core_n <= 1'b1;
     foreach (expected_gen[c]) expected_gen[c] = 0;
+    notch_clear();
     antenna_known[0]   = 1'b0;
     antenna_known[1]   = 1'b0;
     last_track_sample  = -1;

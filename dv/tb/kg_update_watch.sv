@@ -3,19 +3,24 @@
 module kg_update_watch
   import kg_pkg::*;
   import kg_build_pkg::*;
+  import kg_tb_pkg::kg_update_log;
+  import kg_tb_pkg::kg_observed_update_t;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        slot_start,
-    input sample_n_t   sample_n,
-    input logic        dump_valid,
-    input logic        dump_ready,
-    input dump_event_t dump_data,
-    input logic        update_valid,
-    input logic        update_ready,
-    input lane_t       update_lane,
-    input slot_t       update_slot,
-    input gen_t        update_gen
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               slot_start,
+    input sample_n_t                          sample_n,
+    input logic         [CYCLE_IN_SLOT_W-1:0] cycle_in_slot,
+    input logic                               dump_valid,
+    input logic                               dump_ready,
+    input dump_event_t                        dump_data,
+    input logic                               update_valid,
+    input logic                               update_ready,
+    input lane_t                              update_lane,
+    input slot_t                              update_slot,
+    input gen_t                               update_gen,
+    input sample_n_t                          update_apply,
+    input loop_update_t                       update_payload
 );
   // Slot starts kept, far more than a dump waits
   localparam int SLOT_HISTORY = 65536;
@@ -32,10 +37,21 @@ module kg_update_watch
   longint slot_sample[SLOT_HISTORY];
   dump_t waiting[$];
 
+  // Find the sample from which an update taken now is in force
+  function automatic longint effect_sample(longint apply, int slot);
+    longint current = longint'(sample_n);
+    bit in_time = int'(cycle_in_slot) <= slot;
+    if (apply > current || (apply == current && in_time)) return apply;
+
+    // A late update waits for its channel's turn in this slot or the next one
+    return in_time ? current : current + 1;
+  endfunction
+
   always @(posedge clk) begin
     kg_update_watch_pkg::cycle++;
     if (!rst_n) begin
       waiting.delete();
+      kg_update_log::clear();
       kg_update_watch_pkg::pending = 0;
       kg_update_watch_pkg::oldest_pending_cycle = -1;
     end else begin
@@ -68,13 +84,22 @@ module kg_update_watch
       if (update_valid && update_ready) begin
         automatic int channel = int'(update_lane) * CHANNELS_PER_LANE + int'(update_slot);
         automatic bit found = 1'b0;
+        automatic kg_observed_update_t observed;
         kg_update_watch_pkg::updates++;
+        observed.gen = int'(update_gen);
+        observed.dump = -1;
+        observed.apply = longint'(update_apply);
+        observed.effect = effect_sample(longint'(update_apply), int'(update_slot));
+        observed.carr_rate = int'(update_payload.carr_rate);
+        observed.code_rate = update_payload.code_rate;
+        observed.subc_ofs = int'(update_payload.subc_ofs);
         while (waiting.size() > 0 && !found) begin
           automatic dump_t dump = waiting.pop_front();
           if (dump.channel == channel && dump.gen == int'(update_gen)) begin
             automatic int latency = int'(kg_update_watch_pkg::cycle - dump.dump_cycle);
             automatic int from_accept = int'(kg_update_watch_pkg::cycle - dump.accept_cycle);
             found = 1'b1;
+            observed.dump = dump.sample;
             kg_update_watch_pkg::total_latency += latency;
             if (latency > kg_update_watch_pkg::limit) kg_update_watch_pkg::over_limit++;
             if (latency > kg_update_watch_pkg::worst_latency) begin
@@ -90,6 +115,9 @@ module kg_update_watch
           end
         end
         if (!found) kg_update_watch_pkg::unmatched_updates++;
+
+        // Log what the lanes take, leaving out lanes that drop the update
+        if (channel < NUM_CHANNELS) kg_update_log::add(channel, observed);
       end
 
       kg_update_watch_pkg::pending = waiting.size();

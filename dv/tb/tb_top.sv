@@ -43,6 +43,14 @@ module tb_top;
   `include "top_sync_gen.svh"
   `include "top_side_peak.svh"
   `include "top_sync_retry.svh"
+  `include "top_notch_common.svh"
+  `include "top_notch_cw.svh"
+  `include "top_notch_two.svh"
+  `include "top_notch_pulses.svh"
+  `include "top_notch_switch.svh"
+  `include "top_notch_sweep.svh"
+  `include "top_notch_noise.svh"
+  `include "top_notch_antenna.svh"
 
   // Stop when +test names no test of this testbench
   initial begin
@@ -74,7 +82,24 @@ module tb_top;
       "top_stream_rates",
       "top_sync_gen",
       "top_side_peak",
-      "top_sync_retry":
+      "top_sync_retry",
+      "top_notch_cw",
+      "top_notch_cw_20",
+      "top_notch_cw_30",
+      "top_notch_cw_long",
+      "top_notch_cw_20_long",
+      "top_notch_cw_30_long",
+      "top_notch_cw_off",
+      "top_notch_two",
+      "top_notch_two_long",
+      "top_notch_pulses",
+      "top_notch_pulses_long",
+      "top_notch_switch",
+      "top_notch_sweep",
+      "top_notch_sweep_long",
+      "top_notch_noise",
+      "top_notch_noise_long",
+      "top_notch_antenna":
       ;
       default: $fatal(1, "tb_top: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase

@@ -64,6 +64,12 @@ loss-time:
 	@mkdir -p $(OUT)/py
 	$(PYTHON) dv/py/loss_time.py --out $(OUT)/py/loss_time.txt
 
+# Float model of the notch filters, also writing the C/N0 table of the top-level notch tests
+.PHONY: notch-model
+notch-model:
+	@mkdir -p $(OUT)/py
+	$(PYTHON) dv/py/notch_model.py --out $(OUT)/py/notch_model.txt
+
 # A 10 ms snapshot capture, then pull-in to lock on the handed-off channel
 TESTS += top_search_lock
 top_search_lock_BENCH := top
@@ -181,3 +187,102 @@ TESTS += top_sync_retry
 top_sync_retry_BENCH := top
 top_sync_retry_SEEDS := amber
 top_sync_retry_LONG := 1
+
+# Adaptive notch. Each short test runs a few milliseconds of signal around the interference; the long ones lock the
+# channels first and compare their C/N0 loss with the floating-point model's figure after the estimator settles
+TESTS += top_notch_cw
+top_notch_cw_BENCH := top
+top_notch_cw_SEEDS := amber
+top_notch_cw_FLAGS := +jn_db=10
+
+TESTS += top_notch_cw_20
+top_notch_cw_20_BENCH := top
+top_notch_cw_20_BUILDS := survey
+top_notch_cw_20_SEEDS := amber
+top_notch_cw_20_FLAGS := +jn_db=20
+
+TESTS += top_notch_cw_30
+top_notch_cw_30_BENCH := top
+top_notch_cw_30_BUILDS := survey
+top_notch_cw_30_SEEDS := amber
+top_notch_cw_30_FLAGS := +jn_db=30
+
+TESTS += top_notch_cw_long
+top_notch_cw_long_BENCH := top
+top_notch_cw_long_SEEDS := amber
+top_notch_cw_long_FLAGS := +jn_db=10 +long
+top_notch_cw_long_LONG := 1
+
+TESTS += top_notch_cw_20_long
+top_notch_cw_20_long_BENCH := top
+top_notch_cw_20_long_BUILDS := survey
+top_notch_cw_20_long_SEEDS := amber
+top_notch_cw_20_long_FLAGS := +jn_db=20 +long
+top_notch_cw_20_long_LONG := 1
+
+TESTS += top_notch_cw_30_long
+top_notch_cw_30_long_BENCH := top
+top_notch_cw_30_long_BUILDS := survey
+top_notch_cw_30_long_SEEDS := amber
+top_notch_cw_30_long_FLAGS := +jn_db=30 +long
+top_notch_cw_30_long_LONG := 1
+
+# The same CW with the notch off must cost every channel its lock or more than 10 dB of C/N0
+TESTS += top_notch_cw_off
+top_notch_cw_off_BENCH := top
+top_notch_cw_off_SEEDS := amber
+top_notch_cw_off_FLAGS := +jn_db=10 +long +notch_off
+top_notch_cw_off_LONG := 1
+
+# Known issue in lite: the second unit engages near 0 Hz and leaves the weaker CW at IF + 400 kHz unnotched
+TESTS += top_notch_two
+top_notch_two_BENCH := top
+top_notch_two_SEEDS := amber
+top_notch_two_KNOWN := 1
+
+TESTS += top_notch_two_long
+top_notch_two_long_BENCH := top
+top_notch_two_long_SEEDS := amber
+top_notch_two_long_LONG := 1
+
+# Survey only: the lite build's 2-bit input has no level above the gain loop's operating point that would set
+# pulses apart for the blanker
+TESTS += top_notch_pulses
+top_notch_pulses_BENCH := top
+top_notch_pulses_BUILDS := survey
+top_notch_pulses_SEEDS := amber
+
+TESTS += top_notch_pulses_long
+top_notch_pulses_long_BENCH := top
+top_notch_pulses_long_BUILDS := survey
+top_notch_pulses_long_SEEDS := amber
+top_notch_pulses_long_LONG := 1
+
+TESTS += top_notch_switch
+top_notch_switch_BENCH := top
+top_notch_switch_SEEDS := amber
+
+TESTS += top_notch_sweep
+top_notch_sweep_BENCH := top
+top_notch_sweep_SEEDS := amber
+
+TESTS += top_notch_sweep_long
+top_notch_sweep_long_BENCH := top
+top_notch_sweep_long_SEEDS := amber
+top_notch_sweep_long_LONG := 1
+
+TESTS += top_notch_noise
+top_notch_noise_BENCH := top
+top_notch_noise_SEEDS := amber
+
+TESTS += top_notch_noise_long
+top_notch_noise_long_BENCH := top
+top_notch_noise_long_SEEDS := amber
+top_notch_noise_long_LONG := 1
+
+# A 10 ms snapshot capture under the interference before the search, so Verilator runs it in make test-long only
+TESTS += top_notch_antenna
+top_notch_antenna_BENCH := top
+top_notch_antenna_BUILDS := survey
+top_notch_antenna_SEEDS := amber
+top_notch_antenna_CI_BUILDS_verilator := none

@@ -15,6 +15,8 @@ if (1) begin : top_reacq_outage
   localparam int OUTAGE_MS = 120;
   localparam int LOCK_MS = 200;
   localparam int RELOCK_MS = 300;
+  // Lock bound of a handed-off start in the loop engine's specification
+  localparam int LOCK_BOUND_MS = 100;
   // Watch the relocked channels long enough for a loss to be declared on 10 ms dumps
   localparam int HOLD_MS = (HANDOFF_LOCK_COUNT + 2) * 10;
   localparam real FINE_BIN_HZ = 62.5;
@@ -29,6 +31,7 @@ if (1) begin : top_reacq_outage
 
   int satellites[CHANNELS];
   int retries;
+  logic [31:0] pullin_reset;
   int first_records[CHANNELS];
   bit aligned[CHANNELS];
   bit locked[CHANNELS];
@@ -270,7 +273,7 @@ if (1) begin : top_reacq_outage
     env.apply_delay = int'(value[15:0]);
     env.setup_rings(4096);
     env.calibrate(0);
-    setup_handoff(1'b1, HANDOFF_LOCK_COUNT);
+    setup_handoff(1'b1, HANDOFF_LOCK_COUNT, 30 * 256, 1'b1);
 
     // Cover every window that can start before the return, with the loss in the outage
     retries = OUTAGE_MS * SAMPLES_PER_MS / (CAPTURE_PASSES * PASS_SAMPLES) + 2;
@@ -282,7 +285,11 @@ if (1) begin : top_reacq_outage
               "REACQ_THRESHOLDS_T2")));
     env.write("ACQ_CTRL", 1);
 
-    // Start every channel on its satellite with reacquisition set
+    // Start every channel on its satellite with reacquisition set. The pull-in schedule applies to every
+    // channel in pull-in, and these host starts carry the test's own gains, so it is held off until they
+    // lock and then given back its reset value for the restarts
+    env.read("LOOP_PULLIN", pullin_reset);
+    env.write("LOOP_PULLIN", 0);
     env.read_sample(n);
     foreach (satellites[c]) begin
       automatic kg_b1c_satellite sv = env.generator.satellites[satellites[c]];
@@ -319,6 +326,7 @@ if (1) begin : top_reacq_outage
     end
     env.check(count_locked() == CHANNELS, $sformatf("%0d of %0d channels locked within %0d ms", count_locked(),
                                                     CHANNELS, elapsed_ms));
+    env.write("LOOP_PULLIN", pullin_reset);
     env.write("ACQ_CLEAR", 1);
 
     // Remove every signal
@@ -385,9 +393,9 @@ if (1) begin : top_reacq_outage
     foreach (satellites[c]) begin
       automatic longint lock_samples = relock_sample[c] - env.models[c].start_sample;
       if (!restarted[c] || !start_checked[c]) continue;
-      env.check(relocked[c] && lock_samples <= longint'(RELOCK_MS) * SAMPLES_PER_MS, $sformatf(
+      env.check(relocked[c] && lock_samples <= longint'(LOCK_BOUND_MS) * SAMPLES_PER_MS, $sformatf(
                 "channel %0d locked %0d (TRACK_LOCKED with PLL lock) %.2f ms after its restart, bound %0d ms", c,
-                relocked[c], real'(lock_samples) / real'(SAMPLES_PER_MS), RELOCK_MS));
+                relocked[c], real'(lock_samples) / real'(SAMPLES_PER_MS), LOCK_BOUND_MS));
     end
 
     // Hold with the signals present, where no relocked channel may leave TRACK_LOCKED

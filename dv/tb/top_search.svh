@@ -5,6 +5,8 @@ if (1) begin : top_search_lock
 
   localparam int CHANNEL = 0;
   localparam int TAG = 7;
+  // Lock bound of a handed-off start in the loop engine's specification
+  localparam int LOCK_BOUND_MS = 100;
 
   int target;
   longint locked_at = -1;
@@ -15,7 +17,7 @@ if (1) begin : top_search_lock
     foreach (env.track_entries[i]) begin
       automatic track_record_t record = track_record_t'(env.track_entries[i].entry);
       if (int'(record.channel) != CHANNEL || record.flags[FLAG_DISCARDED]) continue;
-      if (record.track_state == TRACK_LOCKED && locked_at < 0) begin
+      if (record.track_state == TRACK_LOCKED && record.flags[FLAG_PLL_LOCK] && locked_at < 0) begin
         locked_at = longint'({record.sample_hi, record.sample_lo});
         $display("[%0d] channel %0d locked at sample %0d, C/N0 %.1f dB-Hz", env.cycle, CHANNEL, locked_at,
                  real'(record.cn0) / 256.0);
@@ -63,7 +65,7 @@ if (1) begin : top_search_lock
     env.apply_delay = int'(value[15:0]);
     env.setup_rings(4096);
     env.calibrate(0);
-    setup_handoff(1'b0);
+    setup_handoff(1'b0, 10, 30 * 256, 1'b1);
     env.write("IRQ_ENABLE", (1 << IRQ_ACQ_DONE) | (1 << IRQ_MGR_EVENT));
     env.write("ACQ_CTRL", 1);
 
@@ -142,6 +144,14 @@ if (1) begin : top_search_lock
     end
     env.check(start_checked, "start sample known from the measurements");
     env.check(locked_at >= 0, $sformatf("channel %0d reached TRACK_LOCKED within %0d ms", CHANNEL, elapsed_ms));
+    if (locked_at >= 0) begin
+      automatic longint lock_samples = locked_at - env.models[CHANNEL].start_sample;
+      $display("[%0d] channel %0d locked %.2f ms after its start", env.cycle, CHANNEL,
+               real'(lock_samples) * 1000.0 / real'(SAMPLE_RATE_HZ));
+      env.check(lock_samples * 1000 <= longint'(LOCK_BOUND_MS) * SAMPLE_RATE_HZ, $sformatf(
+                "channel %0d locked %.2f ms after its start, bound %0d ms", CHANNEL,
+                real'(lock_samples) * 1000.0 / real'(SAMPLE_RATE_HZ), LOCK_BOUND_MS));
+    end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       env.read("LANE_COUNTS", value, lane);
       env.check(value == 0, $sformatf("lane %0d late and stale counts %h", lane, value));

@@ -167,13 +167,18 @@ task automatic next_event(output search_event_t event_seen, input longint timeou
 endtask
 
 // Settings of a channel started by a handoff
-task automatic setup_handoff(bit reacquire, int lock_count = 10, int cn0_lock_min = 30 * 256);
+// The reset gains and pull-in schedule stay when loop_defaults is set; otherwise the loops get the
+// 10 Hz gains and no pull-in schedule, the settings of the tests written before the schedule
+task automatic setup_handoff(bit reacquire, int lock_count = 10, int cn0_lock_min = 30 * 256, bit loop_defaults = 1'b0);
   env.write("HANDOFF_SETUP", (32 << env.shift("HANDOFF_SETUP_CODE_SPACING")) | (32 << env.shift(
             "HANDOFF_SETUP_SUBC_SPACING")));
-  env.write("HANDOFF_LOOP_CFG0", env.loop_word(0, 10.0, 10.0, 0.5, 32));
-  env.write("HANDOFF_LOOP_CFG1", env.loop_word(1, 10.0, 10.0, 0.5, 32));
-  env.write("HANDOFF_LOOP_CFG2", env.loop_word(2, 10.0, 10.0, 0.5, 32));
-  env.write("HANDOFF_LOOP_CFG3", 0);
+  if (!loop_defaults) begin
+    env.write("HANDOFF_LOOP_CFG0", env.loop_word(0, 10.0, 10.0, 0.5, 32));
+    env.write("HANDOFF_LOOP_CFG1", env.loop_word(1, 10.0, 10.0, 0.5, 32));
+    env.write("HANDOFF_LOOP_CFG2", env.loop_word(2, 10.0, 10.0, 0.5, 32));
+    env.write("HANDOFF_LOOP_CFG3", 0);
+    env.write("LOOP_PULLIN", 0);
+  end
   env.write("HANDOFF_LOCK_CFG", (lock_count << env.shift("HANDOFF_LOCK_CFG_LOCK_COUNT"
             )) | (32'(reacquire) << env.shift("HANDOFF_LOCK_CFG_REACQUIRE")) | (cn0_lock_min << env.shift(
             "HANDOFF_LOCK_CFG_CN0_LOCK_MIN")));
