@@ -7,7 +7,9 @@ failing case. A second reading of the plan and the requirements later added the 
 Each row below gives the failing case, its severity, the fix or the reason for none, and the test or run
 that covers it. Tests are named as registered for ``make`` (``make test-NAME``), and a test marked
 known issue is registered with a failure that is not yet fixed. The rows from R3-1 on are limits that
-were found while the units were built and that the specification records.
+were found while the units were built and that the specification records. The rows DR-N1 to DR-N8
+come from a review of the plan's adaptive notch filters made in the same way, and R4-1 and R4-2 were
+found while the notch was built.
 
 .. list-table::
    :header-rows: 1
@@ -208,3 +210,82 @@ were found while the units were built and that the specification records.
      - None in the design. Narrow the loop in steps (10 ms at 10 Hz, then 20 ms at 4 Hz, then 100 ms
        at 0.5 Hz) and let each step settle.
      - ``loop_coherent``, ``loop_jitter_coherent`` (long)
+   * - DR-N1
+     - Lite: a real CW at IF + 1 MHz becomes two equal tones after the fs/4 mix, at z0 and at its image
+       -conj(z0), so it takes both sections, and a second interferer at IF - 2.5 MHz passes untouched.
+       The ADC's offset lands at -fs/4, out of the DC removal's reach.
+     - serious
+     - The lite DC removal comes before the mix. The lite build has four sections in two pairs, the
+       second of each pair at -conj(z0) of the first, so a pair removes one real interferer and its
+       image.
+     - ``top_notch_two`` (lite, two real CWs and an ADC offset, a known issue in lite, where the
+       second pair settles near the carrier), ``fe_dc_blank`` (the offset removed as DC),
+       ``fe_notch_modes`` (the pair's zeros)
+   * - DR-N2
+     - Survey, a = 6, J/N 40 dB, 1 us blanks at 3 kHz: fed zeros, the AR state decays to 0.53 of its
+       level over a blank, so y carries 0.47 of the CW after each blank and the floor after the notch
+       rises 7.8 dB.
+     - serious
+     - A blanked or absent sample enters as the prediction 2^-a p, so y = 0 exactly and the resonance
+       keeps its phase. Adaptation is frozen across it.
+     - ``fe_notch_blank`` (y = 0 and the held resonance against the model), ``top_notch_pulses``
+       (C/N0 against the floating-point model)
+   * - DR-N3
+     - A notch at 0.3 MHz with a = 6 biases code by about 6 m and carrier by 3 degrees, and with a
+       0.25 Hz DLL the bias lasts about 2.5 s after the notch lets go, so 25 records at 10 Hz carry it
+       unflagged when the flag sees only the epoch sample.
+     - serious
+     - The record flag stays set for a settle time that you set after the last notched sample. Events
+       carry the sample of each change. The specification tabulates the bias against a and offset.
+     - ``top_notch_switch`` (flag, events and their samples), ``fe_notch_engage`` (flag against the
+       model to the sample)
+   * - DR-N4
+     - a = 8 with a step of 2^-8 gives a mean noise-only \|z0\|\ :sup:`2` of 0.30, above 0.8 for 3.7 %
+       of samples, so false engages follow.
+     - minor
+     - The step shift is bounded below by a. The defaults give a mean of about 2^(a-1-s).
+     - ``top_notch_noise`` (no engage, outputs bit for bit), ``fe_notch_bypass``, ``make notch-model``
+       (four 100 ms noise runs per build)
+   * - DR-N5
+     - Sections that engage at different samples: a single level-loop gain settled for one set clips a
+       second 25 dB interferer until it settles again.
+     - minor
+     - The requantizer's gain follows the power of the cascade output with a time constant of 32
+       samples, so it is right for each set within 160 samples.
+     - ``top_notch_switch`` (output level and clip count across each change of set),
+       ``fe_notch_random`` (gain code against the model)
+   * - DR-N6
+     - \|z0\|\ :sup:`2` and the power estimate make about 12 real products per section, not 8, and a
+       same-sample update fits in about 6 of 8 cycles only with operands of 16 bits or fewer.
+     - minor
+     - Operands of at most 16 bits, a from 3 to 8, and the update lands one sample late, as the
+       specification and the model state.
+     - ``make synth``
+   * - DR-N7
+     - A clipped CW's fundamental is 4/pi of full scale per rail, so xf sized at 2^a times full scale
+       overflows by up to 1.25, and saturating xf raises the residual from 3.05 to 5.41 RMS.
+     - minor
+     - One guard bit on xf, and only y saturates.
+     - ``fe_notch_clip`` (a clipped full-scale CW at a = 8 with no xf limit)
+   * - DR-N8
+     - A 10 kHz/ms sweep at J/N 30 dB is suppressed only 8 dB with a = 6 and a step of 2^-8.
+     - minor
+     - The specification gives the sweep rate that the defaults follow, from the model. Fast chirps
+       are out of scope.
+     - ``top_notch_sweep``, ``make notch-model``
+   * - R4-1
+     - Lite: from z0 = 0 the first section of a pair follows the lag-one correlation of a tone and its
+       image, which points at +fs/4 between them, and settles there with \|z0\| of 0.1 to 0.4, so the
+       pair never engages on a real CW.
+     - serious
+     - The first section of a lite pair rests at 0.5 and adapts only in the half-plane of real part
+       0.5 and above, so it can settle only on the tone at +d, for \|d\| below fs/6 (2.73 MHz).
+       The lite off-threshold default is 0.375, above that half-plane's floor of 0.25.
+     - ``make notch-model``, ``fe_notch_engage`` and ``fe_notch_bound`` (lite), ``top_notch_cw``
+       (lite)
+   * - R4-2
+     - The second unit adapts only while the first notches. When the first lets go, the second's zero
+       is frozen near the unit circle and it stays engaged for good.
+     - minor
+     - While the first unit does not notch, a second unit in auto acts as in mode off.
+     - ``fe_notch_engage``

@@ -89,6 +89,38 @@ Tests
    * - ``fe_blank_runtime``
      - Blanking lowered, raised and switched off on a random cycle of a slot under pulsed interference,
        every slot sample and blank count against the model's ``slot_start`` rule
+   * - ``fe_notch_modes``
+     - Each notch mode and setting changed on a random cycle of a slot under a CW: forced, auto behind
+       a notching unit, ``a`` and step shift outside their range, fixed zeros inside, on and outside
+       the unit circle, fixed to forced and auto, gain override and level, and a mode change at every
+       slot start. Every slot sample, decimated sample, status field, flag and event against the
+       notch model
+   * - ``fe_notch_engage``
+     - Both units in auto engage on a CW and disengage after it goes, with the default lite
+       off-threshold. Unit 1 engages only while unit 0 notches and stops in the same sample as unit 0.
+       The flag falls ``settle`` samples after the last notched one, and a stalled event bus keeps
+       one entry per unit and antenna, in order, and counts every other change as a drop
+   * - ``fe_notch_blank``
+     - Blanked bursts and absent antenna 1 samples through the notch, zero output and frozen zero
+       while every sample is held
+   * - ``fe_notch_bound``
+     - Zero pushed against ``|z0| <= 1`` by a full-scale CW at step shift 0, refused updates, fixed
+       zeros on and outside the bound and the start of adaptation from them
+   * - ``fe_notch_clip``
+     - Clipped full-scale CW at ``a`` = 8 without an ``xf`` limit, ``y`` saturation counts after a
+       change of ``a`` to 3, and requantizer clipping under a gain override
+   * - ``fe_notch_random``
+     - Random settings of every field, interferers, pulses, DC removal and blanking in 16 phases,
+       against the notch model
+   * - ``fe_notch_reset``
+     - Core and antenna resets with a unit engaged and new settings in the first cycle after each.
+       Every unit in the state of mode off with its zero at the rest value, and no event
+   * - ``fe_notch_bypass``
+     - Noise alone with both units in auto and the defaults, every sample equal to the blanker's
+       and no event
+   * - ``fe_notch_settings``
+     - A CW that drives a unit in auto to engage while its step shift, hold and thresholds are
+       rewritten at every slot start, so that the engage lands in a sample whose settings changed
    * - ``codegen_store``
      - Both Legendre stores against a direct residue set, fill time, arbitration, reset in mid-fill
    * - ``codegen_fetch_points``
@@ -289,6 +321,33 @@ Tests
        measurements against the reference model
    * - ``top_raw``
      - Raw capture against the samples sent
+   * - ``top_notch_cw``, ``_cw_20``, ``_cw_30``
+     - Channels at 45 dB-Hz on an antenna with one CW inside the BOC(1,1) main lobe at J/N 10 dB (20
+       and 30 dB in survey), every unit in auto with the defaults: the unit engages within 1 ms of the
+       CW, its zero's frequency lies within the bound of the notch's Performance section, every
+       channel keeps lock, and every record's notch flag follows the events. The long versions
+       (``_long``) also hold each channel's C/N0 loss to within 1 dB of ``make notch-model``, and
+       ``top_notch_cw_off`` (long) shows that the channels lose lock or more than 10 dB with the notch
+       off
+   * - ``top_notch_two`` (known issue in lite)
+     - Two interferers at different offsets, each unit on its own, in lite two real CWs and an ADC
+       offset with no pair on an image
+   * - ``top_notch_pulses`` (survey)
+     - A CW with pulses that the blanker removes, under the same checks
+   * - ``top_notch_switch``
+     - A CW switched on and off: the engage and disengage events with their samples, the
+       ``NOTCH`` interrupt, the record flag clearing exactly at the settle time after the last notched
+       sample, and the output level and requantizer clip count across each change of the notching set
+   * - ``top_notch_sweep``
+     - A CW swept at 500 kHz/ms at J/N 30 dB, the rate that the specification gives: the output power
+       rises by less than 3 dB over the static case
+   * - ``top_notch_noise``
+     - Noise alone with every unit in auto and the defaults: no unit engages, every dump's taps match
+       the samples sent and the decimated captures match a decimator model bit for bit. The long
+       version runs 100 ms
+   * - ``top_notch_antenna`` (survey)
+     - Interference on one antenna while the other antenna's channels track, a move between them, and a
+       search through the interference
    * - ``top_reset``
      - Each clock domain's reset alone in mid-traffic, with an access in the first cycle after each
    * - ``top_random_init``
@@ -2751,6 +2810,49 @@ could be seen on the top level, whose build is most of the Verilator build time.
 ``meas_latch`` and ``loop_burst`` took under a second either way, and the cost of the counters at
 run time was not measured on a longer run. Merging 145 coverage files took 4.5 s and the report 0.8 s. Counting the builds at a tenth more, coverage adds about 5 minutes of processor time to
 ``make ci``, about 3 minutes of wall time on a 2-core machine, plus the unmeasured run-time cost.
+
+Adaptive notch filters
+----------------------
+
+The notch is verified at three levels. The front end's testbench compares every slot sample,
+decimator output, notch status, record flag and event with a bit-exact model written from the
+notch's specification (``dv/unit/frontend/tb_fe_notch_pkg.sv``), in the eight ``fe_notch_*`` tests.
+The floating-point model (``make notch-model``) gives the engage time, the frequency error, the
+sweep rate, the bias tables and the C/N0 loss of each top-level case. The ``top_notch_*`` tests run
+the generator's interferers through the quantizer and AGC models into the whole block.
+
+Two proofs of ``make formal`` cover one section, each with a concurrent twin in the bound
+checkers (``kg_fe_notch_section_chk`` and ``kg_fe_notch_engage_chk``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 24 16
+
+   * - Proof
+     - Property
+     - Kind
+     - Result and time
+   * - ``kg_fe_notch_section_bound``, ``_half_plane``
+     - The kept zero and the zero operand stay inside the unit disk in every state, with inputs, modes
+       and settings free, and in the lite pair's first section also at a real part of 0.5 or more.
+       The squares are a free table that the bound, the fixed-zero check and the assertions share,
+       so the proof holds for the true squares
+     - unbounded (PDR)
+     - pass, 4.1 s and 4.8 s
+   * - ``kg_fe_notch_engage_hold5``, ``_hold40``
+     - The engaged state changes exactly when a run of max(hold, 1) samples meets its threshold, and
+       is cleared outside auto, for hold up to 5 and up to 40
+     - unbounded (PDR)
+     - pass, 2.8 s and 3.6 s
+
+The section proofs take the bound's result in the cycle of its operands. In the design the sum is
+stable from the issue of that product to its result, because of the schedule, but no proof shows it.
+
+The cover points of the notch are in ``kg_fe_notch_chk``: each mode (``c_off``, ``c_auto``,
+``c_forced``, ``c_fixed``), ``c_engage``, ``c_disengage``, the bound acting (``c_bound_reject``),
+``y`` saturating (``c_y_saturated``), the requantizer clipping (``c_requant_clip``) and a change of
+settings meeting an engage (``c_settings_meet_engage``). The mutant rows M44 to M49 are drawn on the
+notch's lines (``dv/mutants/README.rst``).
 
 Not run yet
 -----------

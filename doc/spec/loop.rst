@@ -453,6 +453,13 @@ Keep ``dumps`` from 40 to 50 with the handoff settings. With 30 the narrowed
 10 Hz PLL is still left to take out up to a quarter cycle, and with 60 more
 channels switch to 10 ms dumps on the widened FLL.
 
+The schedule applies to every channel in pull-in, host starts included, and it
+is tuned for the handoff settings. A channel that you start with gains of your
+own, in particular with the SLL off, can lose lock after the switch to 10 ms
+dumps with the schedule on (seen in ``top_reacq_outage`` with the test's own
+10 Hz gains). Write 0 to ``LOOP_PULLIN`` while such channels pull in, or give
+them the handoff settings.
+
 .. list-table::
    :header-rows: 1
 

@@ -367,17 +367,13 @@ Build   J/N (dB)   Offset (MHz)      Engage, worst (ms)  Frequency error,
 survey  10         +0.3, +0.7, +1.0  0.074               -15 .. 0 / 266 .. 275
 survey  20         +0.3, +0.7, +1.0  0.073               +3 .. +6 / 64
 survey  30         +0.3, +0.7, +1.0  0.073               +7 .. +12 / 37 .. 40
-lite    10 .. 30   +0.3, -0.7, +1.0  never               not settled
 ======  =========  ================  ==================  =====================
 
-In the lite build the pair does not engage on a real CW with the rule above.
-The leader sees the tone at ``d`` and its image at ``fs/2 - d`` with equal
-power, and from ``z0`` = 0 its update follows the lag-one correlation of its
-input, which points at +fs/4, midway between the two. ``z0`` settles there
-with ``|z0|`` of 0.1 to 0.4, so ``m`` never passes the on-threshold. With the
-leader's zero kept at ``Re(z0) >= 0.5`` (cleared to 0.5 instead of 0, and an
-update refused below that), the model engages on the tone in every run and
-never on the image:
+In the lite build the first section of a pair adapts in the half-plane of real
+part 0.5 and above (Adaptation). Without that rule the model never engaged on a
+real CW, because the zero settled midway between the tone and its image, at
++fs/4, with ``|z0|`` of 0.1 to 0.4. With it the model engages on the tone in
+every run and never on the image:
 
 ======  =========  ======================  ==================  ================
 Build   J/N (dB)   Offset (MHz)            Engage, worst (ms)  Frequency error,
@@ -392,8 +388,8 @@ lite    30         +0.3, -0.7, +1.0, +2.0  0.190               -89 .. +346 /
 ======  =========  ======================  ==================  ================
 
 In noise alone no unit engaged in four runs of 100 ms per build. The largest
-``|z|^2`` seen was 0.27 in survey and 0.34 in lite (0.39 with the lite leader
-kept at ``Re(z0) >= 0.5``), against the on-threshold of 0.5.
+``|z|^2`` seen was 0.27 in survey and 0.39 in lite, against the on-threshold
+of 0.5.
 
 A linear sweep at J/N 30 dB (survey, forced) raises the notch output power by
 0.2 dB at 200 kHz/ms, 1.3 dB at 500 kHz/ms and 3.8 dB at 1,000 kHz/ms over
@@ -436,10 +432,7 @@ a    0.1 MHz       0.3 MHz       0.5 MHz       1.0 MHz       2.0 MHz
 The post-correlation C/N0 loss of a 45 dB-Hz signal is taken against the same
 front end without interference, from the prompt of the lane's PLL tap (QMBOC
 in survey, pilot in lite) after 2 ms for the notch to settle. The model writes
-the table to ``dv/tests/cases/notch_cn0.txt`` for the top-level tests. The
-lite auto column is with the leader kept at ``Re(z0) >= 0.5``. With the rule as
-written above the lite units never notch, and the loss equals that with the
-notch off.
+the table to ``dv/tests/cases/notch_cn0.txt`` for the top-level tests.
 
 ======  ====================================================  ========  ========
 Build   Case                                                  Off (dB)  Auto (dB)
@@ -452,5 +445,5 @@ survey  CW at +0.7 MHz (20 dB), 1 us pulses at 10 % blanked   32.5      9.2
 survey  CW at 20 dB swept over +-1 MHz at 100 kHz/ms          28.5      4.0
 lite    Real CW at IF + 0.5 MHz, J/N 10 dB                    14.4      2.9
 lite    Real CWs at IF + 0.4 MHz (15 dB) and IF - 1.1 MHz     25.7      11.2
-        (20 dB), ADC offset of 0.3 noise RMS
+        (20 dB), ADC offset of 0.3 level
 ======  ====================================================  ========  ========
