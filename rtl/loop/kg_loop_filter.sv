@@ -177,11 +177,13 @@ module kg_loop_filter
 
     if (step[7]) begin
       acc_accel_next <= {
-        acc_accel[ACC_W-1:HALF_W] + accel_step[ACC_W-1:HALF_W] + HALF_W'(accel_low[HALF_W]), accel_low[HALF_W-1:0]
+        acc_accel[ACC_W-1:HALF_W] + accel_step[ACC_W-1:HALF_W] + HALF_W'(accel_low[HALF_W]),
+        accel_low[HALF_W-1:0]
       };
       if (hold) acc_accel_next <= acc_accel;
       freq_partial <= {
-        acc_freq[ACC_W-1:HALF_W] + freq_step[ACC_W-1:HALF_W] + HALF_W'(freq_low[HALF_W]), freq_low[HALF_W-1:0]
+        acc_freq[ACC_W-1:HALF_W] + freq_step[ACC_W-1:HALF_W] + HALF_W'(freq_low[HALF_W]),
+        freq_low[HALF_W-1:0]
       };
     end
 

@@ -123,7 +123,7 @@ module kg_meas_latch
       remainder_negate <= 1'b0;
       remainder        <= '0;
     end else begin
-      remainder_clear  <= sched_state == SCHED_CHECK;
+      remainder_clear <= sched_state == SCHED_CHECK;
       remainder_step   <= (sched_state == SCHED_BORROW && !no_alignment) ||
           (sched_state == SCHED_ALIGN && steps_left != STEP_W'(1));
       remainder_negate <= sched_state == SCHED_ALIGN && steps_left == STEP_W'(1);
