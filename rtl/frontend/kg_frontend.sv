@@ -9,38 +9,38 @@ module kg_frontend
     localparam int LEVEL_W    = $clog2(FIFO_DEPTH) + 1,
     localparam int PHASE_W    = $clog2(DECIMATION)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        ant_clk,
-    input  logic                        ant_rst_n,
-    input  raw_sample_t                 ant_sample,
-    input  logic                        fifo_flush,
-    output logic                        fifo_busy,
-    output logic                        fifo_peer_flush,
-    output logic          [LEVEL_W-1:0] fifo_level,
-    output logic                        overflow_event,
-    input  logic                        take,
-    input  logic                        take_present,
-    input  logic          [        1:0] mix_phase,
-    input  logic          [PHASE_W-1:0] decim_phase,
-    output raw_sample_t                 raw_code,
-    output logic                        sample_valid,
-    output logic                        out_valid,
-    output cplx_sample_t                out_sample,
-    output logic                        notch_flag,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            ant_clk,
+    input  logic                            ant_rst_n,
+    input  raw_sample_t                     ant_sample,
+    input  logic                            fifo_flush,
+    output logic                            fifo_busy,
+    output logic                            fifo_peer_flush,
+    output logic          [    LEVEL_W-1:0] fifo_level,
+    output logic                            overflow_event,
+    input  logic                            take,
+    input  logic                            take_present,
+    input  logic          [            1:0] mix_phase,
+    input  logic          [    PHASE_W-1:0] decim_phase,
+    output raw_sample_t                     raw_code,
+    output logic                            sample_valid,
+    output logic                            out_valid,
+    output cplx_sample_t                    out_sample,
+    output logic                            notch_flag,
     output logic          [NOTCH_UNITS-1:0] notch_notching,
     output logic          [NOTCH_UNITS-1:0] notch_change,
-    output logic                        decim_valid,
-    output decim_sample_t               decim_sample,
-    input  fe_cfg_t                     cfg,
-    input  notch_cfg_t                  notch_cfg,
-    output notch_status_t               notch_status,
-    output logic          [ GAIN_W-1:0] gain,
-    output logic          [COUNT_W-1:0] overflow_count,
-    output logic          [       31:0] blank_count,
-    output logic          [       31:0] agc_high_count,
-    output logic signed   [       15:0] dc_i,
-    output logic signed   [       15:0] dc_q
+    output logic                            decim_valid,
+    output decim_sample_t                   decim_sample,
+    input  fe_cfg_t                         cfg,
+    input  notch_cfg_t                      notch_cfg,
+    output notch_status_t                   notch_status,
+    output logic          [     GAIN_W-1:0] gain,
+    output logic          [    COUNT_W-1:0] overflow_count,
+    output logic          [           31:0] blank_count,
+    output logic          [           31:0] agc_high_count,
+    output logic signed   [           15:0] dc_i,
+    output logic signed   [           15:0] dc_q
 );
 
   typedef logic [SAMPLE_W:0] magnitude_t;
@@ -135,14 +135,14 @@ module kg_frontend
       code_present     <= 1'b0;
       code_mix_phase   <= '0;
       code_decim_phase <= '0;
-      taken_code             <= '0;
+      taken_code       <= '0;
     end else begin
       code_valid <= take;
       if (take) begin
         code_present     <= take_present;
         code_mix_phase   <= mix_phase;
         code_decim_phase <= decim_phase;
-        taken_code             <= take_present ? fifo_data : '0;
+        taken_code       <= take_present ? fifo_data : '0;
       end
     end
   end
@@ -252,7 +252,7 @@ module kg_frontend
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sample_valid  <= 1'b0;
+      sample_valid <= 1'b0;
       blank_held   <= 1'b0;
       blank_sample <= '0;
       blank_count  <= '0;

@@ -31,54 +31,54 @@ module kg_sample_front
   localparam int EVENTS = NUM_ANTENNAS * NOTCH_UNITS;
   localparam int EVENT_W = $bits(notch_event_t);
 
-  logic                                          take;
-  logic          [NUM_ANTENNAS-1:0]              take_present;
-  sample_n_t                                     take_n;
-  logic          [             1:0]              mix_phase;
-  logic          [     PHASE_W-1:0]              decim_phase;
-  logic                                          take_realign;
-  logic                                          underrun_event;
+  logic                                                    take;
+  logic          [      NUM_ANTENNAS-1:0]                  take_present;
+  sample_n_t                                               take_n;
+  logic          [                   1:0]                  mix_phase;
+  logic          [           PHASE_W-1:0]                  decim_phase;
+  logic                                                    take_realign;
+  logic                                                    underrun_event;
 
-  logic          [NUM_ANTENNAS-1:0]              fifo_flush;
-  logic          [NUM_ANTENNAS-1:0]              fifo_busy;
-  logic          [NUM_ANTENNAS-1:0]              fifo_peer_flush;
-  logic          [NUM_ANTENNAS-1:0][LEVEL_W-1:0] fifo_level;
-  logic          [NUM_ANTENNAS-1:0]              overflow_event;
+  logic          [      NUM_ANTENNAS-1:0]                  fifo_flush;
+  logic          [      NUM_ANTENNAS-1:0]                  fifo_busy;
+  logic          [      NUM_ANTENNAS-1:0]                  fifo_peer_flush;
+  logic          [      NUM_ANTENNAS-1:0][    LEVEL_W-1:0] fifo_level;
+  logic          [      NUM_ANTENNAS-1:0]                  overflow_event;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The antennas run in lockstep, so antenna 0 alone paces the buses
-  logic          [NUM_ANTENNAS-1:0]              blank_valid;
-  logic          [NUM_ANTENNAS-1:0]              sample_valid;
-  logic          [NUM_ANTENNAS-1:0]              decim_valid;
+  logic          [      NUM_ANTENNAS-1:0]                  blank_valid;
+  logic          [      NUM_ANTENNAS-1:0]                  sample_valid;
+  logic          [      NUM_ANTENNAS-1:0]                  decim_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [NUM_ANTENNAS-1:0]              notch_flag;
-  logic          [NUM_ANTENNAS-1:0][NOTCH_UNITS-1:0] notch_notching;
-  logic          [NUM_ANTENNAS-1:0][NOTCH_UNITS-1:0] notch_change;
-  cplx_sample_t  [NUM_ANTENNAS-1:0]              sample;
-  decim_sample_t [NUM_ANTENNAS-1:0]              decim_sample;
+  logic          [      NUM_ANTENNAS-1:0]                  notch_flag;
+  logic          [      NUM_ANTENNAS-1:0][NOTCH_UNITS-1:0] notch_notching;
+  logic          [      NUM_ANTENNAS-1:0][NOTCH_UNITS-1:0] notch_change;
+  cplx_sample_t  [      NUM_ANTENNAS-1:0]                  sample;
+  decim_sample_t [      NUM_ANTENNAS-1:0]                  decim_sample;
 
-  logic          [NUM_ANTENNAS-1:0]              paired;
-  logic          [NUM_ANTENNAS-1:0][COUNT_W-1:0] underrun_count;
-  logic          [NUM_ANTENNAS-1:0][COUNT_W-1:0] realign_count;
+  logic          [      NUM_ANTENNAS-1:0]                  paired;
+  logic          [      NUM_ANTENNAS-1:0][    COUNT_W-1:0] underrun_count;
+  logic          [      NUM_ANTENNAS-1:0][    COUNT_W-1:0] realign_count;
 
-  sample_n_t                                     held_n;
-  logic                                          held_realign;
-  sample_n_t                                     blank_n;
-  logic                                          blank_realign;
+  sample_n_t                                               held_n;
+  logic                                                    held_realign;
+  sample_n_t                                               blank_n;
+  logic                                                    blank_realign;
 
-  logic          [      EVENTS-1:0]              event_pending;
-  logic          [      EVENTS-1:0]              event_notching;
-  sample_n_t                                     event_n;
-  logic          [      EVENTS-1:0]              event_pick;
-  notch_event_t                                  event_push;
-  logic                                          event_push_valid;
-  logic                                          event_push_ready;
+  logic          [            EVENTS-1:0]                  event_pending;
+  logic          [            EVENTS-1:0]                  event_notching;
+  sample_n_t                                               event_n;
+  logic          [            EVENTS-1:0]                  event_pick;
+  notch_event_t                                            event_push;
+  logic                                                    event_push_valid;
+  logic                                                    event_push_ready;
   // The queue's level is not reported
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [$clog2(EVENTS + 1)-1:0]        event_level;
+  logic          [$clog2(EVENTS + 1)-1:0]                  event_level;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                          slot_realign;
-  logic                                          running;
+  logic                                                    slot_realign;
+  logic                                                    running;
 
   kg_slot_timer #(
       .LEVEL_W(LEVEL_W)

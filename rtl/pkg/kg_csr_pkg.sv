@@ -42,13 +42,13 @@ package kg_csr_pkg;
   } notch_mode_e;
 
   typedef struct packed {
-    notch_mode_e                 mode;
-    logic [NOTCH_A_W-1:0]        a;
-    logic [NOTCH_SHIFT_W-1:0]    step_shift;
+    notch_mode_e                  mode;
+    logic [NOTCH_A_W-1:0]         a;
+    logic [NOTCH_SHIFT_W-1:0]     step_shift;
     logic [NOTCH_THRESHOLD_W-1:0] on_threshold;
     logic [NOTCH_THRESHOLD_W-1:0] off_threshold;
-    logic [NOTCH_HOLD_W-1:0]     hold;
-    notch_z_t                    fixed_z;
+    logic [NOTCH_HOLD_W-1:0]      hold;
+    notch_z_t                     fixed_z;
   } notch_unit_cfg_t;
 
   typedef struct packed {
@@ -101,7 +101,12 @@ package kg_csr_pkg;
     logic [PULLIN_DUMPS_W-1:0]     dumps;
   } loop_pullin_cfg_t;
 
-  localparam loop_pullin_cfg_t PULLIN_DEFAULT = '{sll_shift: 2'd3, dll_shift: 3'd3, shift: 2'd1, dumps: 8'd45};
+  localparam loop_pullin_cfg_t PULLIN_DEFAULT = '{
+      sll_shift: 2'd3,
+      dll_shift: 3'd3,
+      shift: 2'd1,
+      dumps: 8'd45
+  };
 
   // Handoff loop settings after reset: PLL 10 Hz, first-order FLL 20 Hz, DLL 0.5 Hz and SLL 10 Hz at spacings
   // of 32, lock count 10 and 30 dB-Hz
