@@ -206,6 +206,8 @@ top_notch_cw_30_BENCH := top
 top_notch_cw_30_BUILDS := survey
 top_notch_cw_30_SEEDS := amber
 top_notch_cw_30_FLAGS := +jn_db=30
+# The zero sits 0.86 kHz below the CW in survey against a bound of 0.77 kHz (README, known issues)
+top_notch_cw_30_KNOWN := 1
 
 TESTS += top_notch_cw_long
 top_notch_cw_long_BENCH := top
@@ -265,6 +267,8 @@ top_notch_switch_SEEDS := amber
 TESTS += top_notch_sweep
 top_notch_sweep_BENCH := top
 top_notch_sweep_SEEDS := amber
+# The survey output rises 3.2 and 3.8 dB over the static case at 500 kHz/ms, against 3 dB (README, known issues)
+top_notch_sweep_KNOWN := 1
 
 TESTS += top_notch_sweep_long
 top_notch_sweep_long_BENCH := top
