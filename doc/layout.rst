@@ -197,6 +197,52 @@ a figure in it is missing. It also prints the wall time and peak memory of each 
 Results
 -------
 
+With the notch filters
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr PNR_CORES=3`` was called on commit 28e0148, the design RTL with the notch filters, the
+loop engine's pull-in schedule and the retimed loop and measurement paths. Later commits change the
+RTL only in whitespace and in a cover property of a bound checker. It started from an empty build
+folder on a machine shared with a full synthesis, a long simulation and continuous integration, took
+35.2 minutes and passed every step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Result
+   * - Cells after synthesis
+     - 478,576, of which 116,924 are registers, 148,581 um\ :sup:`2`
+   * - Worst slack after synthesis (slow corner, ideal clock)
+     - -131.1 ps on 8 endpoints, from the loop engine's beat phase through the operand choice of the
+       divider's numerator and denominator (``divide_num``, ``divide_den``), a path that the design
+       has had since its first release and that the full synthesis of ``make synth`` meets (the
+       loop engine's worst path there is +91.7 ps). Synthesis's own layout estimate calls the clock
+       met with 26 ps to spare, and the layout closes it
+   * - Synthesis time
+     - 63 s wall (128 s of processor time), 1.8 GB
+   * - Layout time and memory
+     - 927 s wall for the flow (14.4 minutes in its steps, of which clock tree 165 s and detailed
+       routing 139 s), 6.3 GB at most
+   * - Setup slack, routed, extracted wires
+     - 378.9 ps at the slow corner and 1,239.5 ps at the fast corner, no failing endpoint
+   * - Hold slack, routed, extracted wires
+     - 39.8 ps at the slow corner and 15.0 ps at the fast corner, no failing endpoint
+   * - Routing
+     - 531,193 signal nets, none without wires, no DRC violation reported by the router
+   * - Port delays
+     - all 376 port bits have both a minimum and a maximum delay
+   * - Equivalence of the routed netlist
+     - all eleven jobs equivalent (exit 0) in 1,085 s wall, the slowest ``kg_chan_mgr`` (737 s),
+       ``kg_acq_engine`` (575 s) and ``kg_sample_front`` with the notch (366 s)
+   * - Gate-level run
+     - ``top_smoke`` passed on the synthesized netlist from unknown values (32 s wall), and the
+       output checker found every control output known on all 14,655 core cycles after reset
+
+Release 1.0
+~~~~~~~~~~~
+
 ``make pnr PNR_CORES=3`` was called on commit 9182f5e, which is the design RTL of the tag
 ``final-rtl`` (commit d31505d) with the proof's hints of commits 4ea6d51 and 9182f5e, on a machine
 shared with other jobs. It started from an empty build folder, took 47.1 minutes and passed
