@@ -819,7 +819,14 @@ Measured time
 is about its processor time divided by the number of cores. Every build and run prints its wall and
 processor seconds, and ``make test`` adds them up.
 
-The last run of ``.ci/run`` on a clean clone with an empty ``HOME`` was made on commit a944a40,
+The last run of ``.ci/run`` on a clean clone with an empty ``HOME`` was made on commit 3453cf2, the
+tree with the notch filters, with eight jobs on the shared 8-core machine. It passed in 1,384 s of
+wall time and took about 97 minutes of processor time (93.4 minutes user and 4.0 system). Its steps
+took: lint 9 s, ``make test`` 989 s wall and 5,263 processor seconds for 700 runs (the two registered
+known failures failed), coverage 2 s, elab 1 s, mutants 38 s wall and 208 processor seconds for 46
+rows, and formal 343 s wall and 363 processor seconds for 26 proofs.
+
+The run before, of the release, was made on commit a944a40,
 whose design RTL is that of ``final-rtl``, with eight jobs on the shared 8-core machine and layout,
 long simulations and proofs beside it (load 5 to 22). It passed in 2,581 s of wall time and took
 109 minutes of processor time, within the 180 minutes that keep a 2-core machine within its limit.
