@@ -14,18 +14,10 @@ rm -rf "$work"
 mkdir -p "$work"
 
 # Plant the fault in a renamed copy of the module
-MUTANT_OLD=$old MUTANT_NEW=$new TOP=$top /usr/bin/python3 - "$file" "$line" "$work/mutant.sv" <<'PY'
-import os, re, sys
-lines = open(sys.argv[1]).read().split("\n")
-old, new, top = os.environ["MUTANT_OLD"], os.environ["MUTANT_NEW"], os.environ["TOP"]
-matches = [k for k, text in enumerate(lines) if text.strip() == old]
-if not matches:
-    sys.exit("equiv: the row's line is gone")
-k = min(matches, key=lambda k: abs(k - (int(sys.argv[2]) - 1)))
-lines[k] = lines[k].replace(old, new)
-text = re.sub(r"^module %s\b" % top, "module %s_mutant" % top, "\n".join(lines), flags=re.M)
-open(sys.argv[3], "w").write(text)
-PY
+cp "$file" "$work/mutant.sv"
+MUTANT_OLD=$old MUTANT_NEW=$new /usr/bin/python3 dv/mutants/plant.py "$work/mutant.sv" "$line" ||
+  { echo "equiv: the row's line is gone"; exit 1; }
+sed -i "s/^module $top\b/module ${top}_mutant/" "$work/mutant.sv"
 
 # Read the notch sources with the survey build, then match and prove every output and register
 sources="rtl/build/survey/kg_build_pkg.sv rtl/pkg/kg_pkg.sv rtl/pkg/kg_csr_pkg.sv $(grep -h 'kg_fe_notch\|kg_fe_requant' rtl/frontend/kg_frontend.f | tr '\n' ' ')"

@@ -19,22 +19,7 @@ run_one() {
   git ls-files -z --cached --others --exclude-standard | xargs -0 cp --parents -t "$copy" 2> /dev/null
 
   # Take the row's line, or the line with its text nearest to it if edits above it moved it
-  if ! MUTANT_OLD=$old MUTANT_NEW=$new /usr/bin/python3 - "$copy/$file" "$line" <<'PY'
-import os, sys
-path, line = sys.argv[1], int(sys.argv[2])
-old, new = os.environ["MUTANT_OLD"], os.environ["MUTANT_NEW"]
-try:
-    lines = open(path).read().split("\n")
-except FileNotFoundError:
-    sys.exit(1)
-matches = [k for k, text in enumerate(lines) if text.strip() == old]
-if not matches:
-    sys.exit(1)
-line = min(matches, key=lambda k: abs(k - (line - 1))) + 1
-lines[line - 1] = lines[line - 1].replace(old, new)
-open(path, "w").write("\n".join(lines))
-PY
-  then
+  if ! MUTANT_OLD=$old MUTANT_NEW=$new /usr/bin/python3 dv/mutants/plant.py "$copy/$file" "$line"; then
     echo "$id gone" > "$out/$id.verdict"
     return
   fi
