@@ -102,9 +102,13 @@ def main():
     rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [NOTE, HEADER]
     # Number after the highest id, since rows whose line is gone leave the table
     next_id = max((int(row.split("\t")[0][1:]) for row in rows if row.startswith("M")), default=0) + 1
+    # Skip lines that already carry a row, so a later draw never repeats a fault
+    taken = {(row.split("\t")[2], row.split("\t")[6]) for row in rows if row.startswith("M")}
     control, other = [], []
     for name in args.files:
         for number, text in candidate_lines(pathlib.Path(name)):
+            if (name, text.strip()) in taken:
+                continue
             key = f"{name}:{number}"
             (control if CONTROL_HINT.search(text) else other).append(key)
 

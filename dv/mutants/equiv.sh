@@ -19,10 +19,11 @@ MUTANT_OLD=$old MUTANT_NEW=$new /usr/bin/python3 dv/mutants/plant.py "$work/muta
   { echo "equiv: the row's line is gone"; exit 1; }
 sed -i "s/^module $top\b/module ${top}_mutant/" "$work/mutant.sv"
 
-# Read the notch sources with the survey build, then match and prove every output and register
+# Read the notch sources with the survey build, then match and prove every output and register. A mutant
+# may index one past an array's end, which the simulators accept, so the reader lets it.
 sources="rtl/build/survey/kg_build_pkg.sv rtl/pkg/kg_pkg.sv rtl/pkg/kg_csr_pkg.sv $(grep -h 'kg_fe_notch\|kg_fe_requant' rtl/frontend/kg_frontend.f | tr '\n' ' ')"
 cat > "$work/prove.ys" <<YS
-read_slang $sources $work/mutant.sv --top ${top}_mutant --top $top
+read_slang -Wno-index-oob $sources $work/mutant.sv --top ${top}_mutant --top $top
 proc
 memory
 opt_clean
