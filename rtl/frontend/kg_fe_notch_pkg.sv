@@ -18,6 +18,8 @@ package kg_fe_notch_pkg;
   localparam int NOTCH_V_W = NOTCH_Z_ACC_W + 1;
   localparam int NOTCH_MAG_W = 17;
   localparam int NOTCH_Q_W = 20;
+  localparam int NOTCH_EXPONENT_W = 5;
+  localparam int NOTCH_LEAK_SHIFT = 5;
 
   typedef enum logic [2:0] {
     OP_P_I   = 3'd0,
@@ -61,6 +63,24 @@ package kg_fe_notch_pkg;
   function automatic notch_issue_t issue(input logic [NOTCH_SECTION_W-1:0] section,
                                          input notch_op_e op);
     return '{valid: 1'b1, section: section, op: op};
+  endfunction
+
+  // Index of the highest set bit, zero for none
+  function automatic logic [NOTCH_EXPONENT_W-1:0] top_bit(input logic [NOTCH_POWER_W-1:0] value);
+    logic [NOTCH_EXPONENT_W-1:0] index;
+    index = '0;
+    for (int position = 1; position < NOTCH_POWER_W; position++) begin
+      if (value[position]) index = NOTCH_EXPONENT_W'(position);
+    end
+    return index;
+  endfunction
+
+  // Leak the estimate towards the new power
+  function automatic logic [NOTCH_POWER_W-1:0] leaky_power(input logic [NOTCH_POWER_W-1:0] estimate,
+                                                           input logic [NOTCH_POWER_W-1:0] sample);
+    return NOTCH_POWER_W
+        '($signed({1'b0, estimate}) +
+          (($signed({1'b0, sample}) - $signed({1'b0, estimate})) >>> NOTCH_LEAK_SHIFT));
   endfunction
 
   // Issue slots per step after the sample reaches the first section. A result is

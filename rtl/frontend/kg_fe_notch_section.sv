@@ -49,7 +49,6 @@ module kg_fe_notch_section
   localparam int D_SCALE = NOTCH_Z_ACC_FRAC;
   localparam int SCALED_W = NOTCH_G_W + D_SCALE;
   localparam int W_W = NOTCH_V_W - (NOTCH_Z_ACC_FRAC - NOTCH_Z_FRAC);
-  localparam int E_W = 5;
   localparam int A_CHOICES = NOTCH_A_MAX - NOTCH_A_MIN + 1;
 
   typedef logic signed [NOTCH_P_W-1:0] p_t;
@@ -143,15 +142,6 @@ module kg_fe_notch_section
     else if (y_full < -Y_MAX) out.y = -NOTCH_SAMPLE_W'(Y_MAX);
     else out.y = y_full[NOTCH_SAMPLE_W-1:0];
     return out;
-  endfunction
-
-  function automatic logic [E_W-1:0] top_bit(input logic [NOTCH_POWER_W-1:0] value);
-    logic [E_W-1:0] index;
-    index = '0;
-    for (int position = 1; position < NOTCH_POWER_W; position++) begin
-      if (value[position]) index = E_W'(position);
-    end
-    return index;
   endfunction
 
   function automatic d_t update_of(input logic signed [NOTCH_G_W-1:0] g,
@@ -305,9 +295,7 @@ module kg_fe_notch_section
         pending <= adapting;
       end
       if (result_valid[OP_POWER] && adapting) begin
-        power <= NOTCH_POWER_W
-            '($signed({1'b0, power}) + (($signed({1'b0, result[OP_POWER][NOTCH_POWER_W-1:0]}) -
-                                         $signed({1'b0, power})) >>> 5));
+        power <= leaky_power(power, result[OP_POWER][NOTCH_POWER_W-1:0]);
       end
 
       // Land the update of the sample before, inside the unit circle

@@ -28,7 +28,7 @@ module kg_fe_requant
   localparam int SCALED_W = PRODUCT_W + 16;
   localparam int OUT_SHIFT = 12;
   localparam int LOG_W = 8;
-  localparam int EXPONENT_W = 5;
+  localparam int EXPONENT_W = NOTCH_EXPONENT_W;
   localparam int CODE_W = NOTCH_GAIN_W + 2;
   localparam int LEVEL_OFFSET = 96;
   localparam int SAMPLE_MAX = (1 <<< (SAMPLE_W - 1)) - 1;
@@ -81,10 +81,9 @@ module kg_fe_requant
     logic [EXPONENT_W-1:0] exponent;
     logic [2:0] fraction;
     floored  = value < NOTCH_Q_W'(8) ? NOTCH_Q_W'(8) : value;
-    exponent = '0;
-    for (int position = 3; position < NOTCH_Q_W; position++) begin
-      if (floored[position]) exponent = EXPONENT_W'(position);
-    end
+    // Mask the bits below the floor, which can never be the top bit, to keep the
+    // priority encoder short
+    exponent = top_bit(NOTCH_POWER_W'({floored[NOTCH_Q_W-1:3], 3'b000}));
     fraction = 3'(floored >> (exponent - EXPONENT_W'(3)));
     return LOG_W'({exponent, 3'b000}) + LOG_W'(fraction);
   endfunction
@@ -169,9 +168,8 @@ module kg_fe_requant
         if (product_notching && (clip_i || clip_q) && clip_count != '1)
           clip_count <= clip_count + 1'b1;
         if (product_live) begin
-          power <= NOTCH_Q_W'($signed({1'b0, power}) +
-                              (($signed({1'b0, NOTCH_Q_W'(square_i) + NOTCH_Q_W'(square_q)}) -
-                                $signed({1'b0, power})) >>> 5));
+          power <= NOTCH_Q_W'(leaky_power(NOTCH_POWER_W'(power),
+                                          NOTCH_POWER_W'(square_i) + NOTCH_POWER_W'(square_q)));
         end
       end
     end
