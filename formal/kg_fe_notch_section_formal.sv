@@ -11,6 +11,7 @@ module kg_fe_notch_section_formal
     input logic                            rst_n,
     input logic                            in_valid,
     input logic                            in_held,
+    input logic                            in_round_up,
     input notch_x_t                        in_x,
     input notch_mode_e                     mode,
     input notch_mode_e                     next_mode,
@@ -29,6 +30,7 @@ module kg_fe_notch_section_formal
   localparam longint HALF_Z = longint'(1) << (NOTCH_Z_FRAC - 1);
   localparam logic [NOTCH_OPERAND_W-1:0] REST_Z = HALF_PLANE ? NOTCH_OPERAND_W'(HALF_Z) : '0;
   localparam longint HALF_Z0 = longint'(1) << (NOTCH_Z_ACC_FRAC - 1);
+  localparam int PULL_SHIFT = 12;
 
   logic                                    started = 1'b0;
   logic                                    fixed_ok;
@@ -37,6 +39,8 @@ module kg_fe_notch_section_formal
   notch_operands_t [        NOTCH_OPS-1:0] operands;
   notch_z_t                                z;
   logic                                    fixed_sample;
+  logic signed     [    NOTCH_Z_ACC_W-1:0] pulled_i;
+  logic signed     [    NOTCH_Z_ACC_W-1:0] pulled_q;
 
   // Stand a free table in for the squares. The section only compares sums of table
   // entries, so a proof for every table holds for the true squares, and the solver
@@ -56,6 +60,7 @@ module kg_fe_notch_section_formal
       .rst_n       (rst_n),
       .in_valid    (in_valid),
       .in_held     (in_held),
+      .in_round_up (in_round_up),
       .in_x        (in_x),
       .mode        (mode),
       .next_mode   (next_mode),
@@ -90,6 +95,18 @@ module kg_fe_notch_section_formal
     assume (a >= NOTCH_A_W'(NOTCH_A_MIN) && a <= NOTCH_A_W'(NOTCH_A_MAX));
     assume (square_sum('0, '0) <= Z_BOUND);
     assume (square_sum(REST_Z, '0) <= Z_BOUND);
+  end
+
+  // Order the squares of a zero pulled in and of the zero it came from as the true squares
+  // are, since neither rail grows in magnitude
+  assign pulled_i = u_section.z0_i - (u_section.z0_i >>> PULL_SHIFT);
+  assign pulled_q = u_section.z0_q - (u_section.z0_q >>> PULL_SHIFT);
+
+  always_comb begin
+    assume (square_table[pulled_i[NOTCH_Z_ACC_W-1-:NOTCH_Z_W]] <=
+            square_table[u_section.z0_i[NOTCH_Z_ACC_W-1-:NOTCH_Z_W]]);
+    assume (square_table[pulled_q[NOTCH_Z_ACC_W-1-:NOTCH_Z_W]] <=
+            square_table[u_section.z0_q[NOTCH_Z_ACC_W-1-:NOTCH_Z_W]]);
   end
 
   // Check the host's zero as the cascade does

@@ -65,16 +65,22 @@ A section processes the samples of its antenna in order. Each sample is
 
     p.i   = (z.i * xf.i[k-1] - z.q * xf.q[k-1] + 2^13) >>> 14
     p.q   = (z.i * xf.q[k-1] + z.q * xf.i[k-1] + 2^13) >>> 14
-    live: xf[k] = clip_xf(x[k] + p - (p >>> a))
+    r     = (p + c) >>> a,   c = 2^a - 1 for an odd sample number n, else 0
+    live: xf[k] = clip_xf(x[k] + p - r)
           y[k]  = sat_y(xf[k] - p)
     held: xf[k] = clip_xf(p)
           y[k]  = 0
 
 Each rail is computed alone. ``clip_xf`` limits a rail to -32,768 ..
 +32,767 (units of 2^-2), and ``sat_y`` to -511 .. +511, which is symmetric so
-that saturation adds no bias. A held sample enters as the prediction ``p >>>
-a``, so the resonance keeps its phase and amplitude across a blank and the
-output is exactly zero. ``a`` is the unit's setting limited to 3 .. 8 (a value
+that saturation adds no bias. The leak ``r`` is ``2^-a p`` rounded down in
+samples of even ``n`` and up in samples of odd ``n``, so its error averages
+to zero and adds no DC to ``xf``. Rounding to nearest would instead leave the
+leak at zero for small ``p``, and the zero would then wander in noise alone. In
+the lite build the second section of a pair takes ``c`` for even ``n`` instead,
+so that the pair's errors also cancel at fs/2. A held sample enters as the
+prediction ``r``, so the resonance keeps its phase and amplitude across a blank
+and the output is exactly zero. ``a`` is the unit's setting limited to 3 .. 8 (a value
 below 3 acts as 3 and above 8 as 8).
 
 The section's output is ``y[k]`` while the unit notches and ``x[k]``
@@ -108,12 +114,15 @@ estimate are::
     g.q  = y.q[k] * xf.i[k-1] - y.i[k] * xf.q[k-1]
     E    = index of the highest set bit of P, or 0 when P < 2
     s    = max(step_shift, a)
-    D    = sat_d((g << 22) >>> (s + E))       each rail
+    D    = sat_d(((g << 22) + 2^(s+E-1)) >>> (s + E))       each rail
     P    = P + (((xf.i[k]^2 + xf.q[k]^2) - P) >>> 5)
 
 ``E`` and ``P`` on the right are the values before the sample's own update, so
 ``E`` is taken from the power of earlier ``xf``, the regressor of ``g``.
-``sat_d`` limits a rail to -(2^21 - 1) .. +(2^21 - 1), which is below 0.5. The
+``D`` is rounded to nearest, because a floor would pull both rails of the
+zero down by half a step in every sample and set it about 0.5 kHz below the
+interferer in survey. ``sat_d`` limits a rail to -(2^21 - 1) .. +(2^21 - 1),
+which is below 0.5. The
 step is 2^-s divided by the power of ``xf`` to within a factor of two, so the
 update is normalized LMS without a divider. The step shift is never below
 ``a``, because the mean of ``|z0|^2`` in noise alone is about 2^(a-1-s).
@@ -131,13 +140,16 @@ to ``z0`` after sample ``k + 1`` has used ``z0``, so it first acts on sample
 
 The bound keeps ``|z0| <= 1`` in every state. The sum ``v = z0 + D`` is formed
 exactly in 25 bits per rail, and with ``w = v >>> 8`` the section takes ``z0 =
-v`` only if ``w.i^2 + w.q^2 <= 2^28``. Otherwise ``z0`` keeps its value. The
-pole radius ``ka |z|`` is then below one, and the section is stable for every
-input and setting.
+v`` only if ``w.i^2 + w.q^2 <= 2^28``. Otherwise each rail of ``z0`` takes
+``z0 - (z0 >>> 12)``, which pulls the zero in by about 2^-12 of its radius. A
+zero that stayed on the circle would reject every later update and hold still
+while a swept interferer moves away. The pole radius ``ka |z|`` is below one in
+every case, and the section is stable for every input and setting.
 
 In the lite build the first section of a pair also takes ``z0 = v`` only if
-``v.i >= 2^21`` (the real part at least 0.5), and its rest value is ``z0 =
-2^21`` (0.5) instead of zero. A real interferer at IF + d gives equal tones at
+``v.i >= 2^21`` (the real part at least 0.5), and a pulled-in zero only if its
+real part is at least 2^21. Its rest value is ``z0 = 2^21`` (0.5) instead of
+zero. A real interferer at IF + d gives equal tones at
 ``+d`` and at ``fs/2 - d``, whose lag-one correlation points at the midpoint
 ``+fs/4`` between them. A zero that starts at zero follows it there and never
 reaches either tone. Kept in the half-plane of real part 0.5 and above, the
@@ -391,10 +403,11 @@ In noise alone no unit engaged in four runs of 100 ms per build. The largest
 ``|z|^2`` seen was 0.27 in survey and 0.39 in lite, against the on-threshold
 of 0.5.
 
-A linear sweep at J/N 30 dB (survey, forced) raises the notch output power by
-0.2 dB at 200 kHz/ms, 1.3 dB at 500 kHz/ms and 3.8 dB at 1,000 kHz/ms over
-the static case. The sweep limit of the defaults is therefore 500 kHz/ms, taken
-as the largest rate that keeps the output power within 3 dB of the static case.
+A linear sweep at J/N 30 dB (survey, forced) from a CW held at +0.3 MHz raises
+the notch output power by 0.7 dB at 200 kHz/ms, 1.4 dB at 300 kHz/ms, 2.2 dB
+at 400 kHz/ms, 3.1 dB at 500 kHz/ms and 7.2 dB at 1,000 kHz/ms over the static
+case. The sweep limit of the defaults is therefore 400 kHz/ms, taken as the
+largest rate that keeps the output power within 3 dB of the static case.
 The output is limited by the quantizer's products of the CW, which the notch
 does not remove, so the limit says how fast the zero follows the tone.
 

@@ -43,9 +43,10 @@ bind kg_sample_front kg_fe_notch_event_chk u_notch_event_chk (
 bind kg_fe_notch_section kg_fe_notch_section_chk #(
     .HALF_PLANE(HALF_PLANE)
 ) u_section_chk (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .z0_i   (z0_i),
-    .z0_q   (z0_q),
-    .z_adapt(z_adapt)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .z0_i        (z0_i),
+    .z0_q        (z0_q),
+    .z_adapt     (z_adapt),
+    .bound_reject(bound_reject)
 );

@@ -50,6 +50,9 @@ module kg_fe_notch
 
   logic            [NOTCH_SECTIONS-1:0]                               section_in_valid;
   logic            [NOTCH_SECTIONS-1:0]                               section_in_held;
+  logic                                                               sample_odd;
+  logic            [NOTCH_SECTIONS-1:0]                               section_in_odd;
+  logic            [NOTCH_SECTIONS-1:0]                               section_round_up;
   notch_x_t        [NOTCH_SECTIONS-1:0]                               section_in_x;
   logic            [NOTCH_SECTIONS-1:0]                               section_notching;
   logic            [NOTCH_SECTIONS-1:0]                               section_adapt;
@@ -222,9 +225,17 @@ module kg_fe_notch
     end
   end
 
+  // Follow the parity of the sample number. Every slot brings exactly one sample, and the
+  // slot timer's count starts from zero at a core reset as this does.
+  always_ff @(posedge clk) begin
+    if (!rst_n) sample_odd <= 1'b0;
+    else if (in_valid) sample_odd <= !sample_odd;
+  end
+
   // Chain the sections
   assign section_in_valid[0] = in_valid;
   assign section_in_held[0] = in_held;
+  assign section_in_odd[0] = sample_odd;
   assign section_in_x[0] = '{
           i: NOTCH_SAMPLE_W'(in_sample.i) <<< NOTCH_SAMPLE_FRAC,
           q: NOTCH_SAMPLE_W'(in_sample.q) <<< NOTCH_SAMPLE_FRAC
@@ -241,7 +252,16 @@ module kg_fe_notch
       assign section_in_valid[section] = section_out_valid[section-1];
       assign section_in_held[section]  = section_out_held[section-1];
       assign section_in_x[section]     = section_out_x[section-1];
+
+      // Carry the parity along with the sample
+      always_ff @(posedge clk) begin
+        if (!rst_n) section_in_odd[section] <= 1'b0;
+        else if (section_in_valid[section-1]) section_in_odd[section] <= section_in_odd[section-1];
+      end
     end
+
+    // A lite image rounds its leak up in the other samples, so the pair's errors cancel at fs/2
+    assign section_round_up[section] = section_in_odd[section] ^ !LEAD;
 
     assign zero_prediction[section]  = reject[UNIT];
 
@@ -263,6 +283,7 @@ module kg_fe_notch
         .rst_n       (rst_n),
         .in_valid    (section_in_valid[section]),
         .in_held     (section_in_held[section]),
+        .in_round_up (section_round_up[section]),
         .in_x        (section_in_x[section]),
         .mode        (unit_mode[UNIT]),
         .next_mode   (NEXT_FROM_PORT ? cfg.unit[UNIT].mode : settings.unit[UNIT].mode),

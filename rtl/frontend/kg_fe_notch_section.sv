@@ -12,6 +12,7 @@ module kg_fe_notch_section
     input  logic                                rst_n,
     input  logic                                in_valid,
     input  logic                                in_held,
+    input  logic                                in_round_up,
     input  notch_x_t                            in_x,
     input  notch_mode_e                         mode,
     // An image section takes its zero from the lead
@@ -50,6 +51,7 @@ module kg_fe_notch_section
   localparam int SCALED_W = NOTCH_G_W + D_SCALE;
   localparam int W_W = NOTCH_V_W - (NOTCH_Z_ACC_FRAC - NOTCH_Z_FRAC);
   localparam int A_CHOICES = NOTCH_A_MAX - NOTCH_A_MIN + 1;
+  localparam int PULL_SHIFT = 12;
 
   typedef logic signed [NOTCH_P_W-1:0] p_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -85,6 +87,7 @@ module kg_fe_notch_section
   p_t                              p_now_q;
   notch_z_t                        z_adapt;
   logic        [    A_CHOICES-1:0] a_select;
+  logic        [  NOTCH_A_MAX-1:0] leak_mask;
   rail_t                           rail_i;
   rail_t                           rail_q;
 
@@ -95,7 +98,7 @@ module kg_fe_notch_section
   notch_xf_t                       xf_prev;
   notch_x_t                        y;
   logic        [NOTCH_POWER_W-1:0] power;
-  logic        [      SHIFT_W-1:0] shift;
+  logic        [      SHIFT_W-1:0] half_shift;
   logic                            adapting;
   logic signed [    NOTCH_G_W-1:0] g_i_reg;
   logic signed [    NOTCH_G_W-1:0] g_i;
@@ -109,12 +112,18 @@ module kg_fe_notch_section
   logic                            w_large;
   logic                            pending;
   logic                            accept;
+  z0_t                             pulled_i;
+  z0_t                             pulled_q;
+  logic                            pull;
   logic                            fixed_start;
 
-  function automatic rail_t rail(input logic signed [NOTCH_SAMPLE_W-1:0] x, input p_t p,
-                                 input logic [A_CHOICES-1:0] a_shift, input logic held);
+  function automatic rail_t rail(
+      input logic signed [NOTCH_SAMPLE_W-1:0] x, input p_t p, input logic [A_CHOICES-1:0] a_shift,
+      input logic [NOTCH_A_MAX-1:0] low_mask, input logic round_up, input logic held);
     sum_t  prediction;
     sum_t  feedback;
+    sum_t  not_leak;
+    logic  floor_only;
     sum_t  full;
     sum_t  y_full;
     rail_t out;
@@ -123,9 +132,15 @@ module kg_fe_notch_section
     for (int choice = 0; choice < A_CHOICES; choice++) begin
       if (a_shift[choice]) feedback |= prediction >>> (NOTCH_A_MIN + choice);
     end
-    full        = held ? prediction : sum_t'(x) + prediction - feedback;
+
+    // Subtract the leak through the adder's carry, since -r is ~floor + 1 when r is the floor
+    // and ~floor when r is one above it
+    floor_only  = !round_up || (p[NOTCH_A_MAX-1:0] & low_mask) == '0;
+    not_leak    = ~feedback;
+    full        = held ? prediction : sum_t'(x) + prediction + not_leak + sum_t'(floor_only);
     out.xf_clip = full > XF_MAX || full < XF_MIN;
-    // Unclipped, xf - p is x - (p >>> a), which skips one adder
+
+    // Unclipped, xf - p is x - r, which skips one adder
     if (full > XF_MAX) begin
       out.xf = NOTCH_XF_W'(XF_MAX);
       y_full = XF_MAX - prediction;
@@ -134,7 +149,7 @@ module kg_fe_notch_section
       y_full = XF_MIN - prediction;
     end else begin
       out.xf = full[NOTCH_XF_W-1:0];
-      y_full = sum_t'(x) - feedback;
+      y_full = sum_t'(x) + not_leak + sum_t'(floor_only);
     end
     if (held) y_full = '0;
     out.y_sat = y_full > Y_MAX || y_full < -Y_MAX;
@@ -144,13 +159,21 @@ module kg_fe_notch_section
     return out;
   endfunction
 
+  // Shift to half steps and round to nearest from the last bit. The bit is added on the
+  // update's own width while the floor alone decides saturation, to keep the wide add off
+  // the path.
   function automatic d_t update_of(input logic signed [NOTCH_G_W-1:0] g,
                                    input logic [SHIFT_W-1:0] amount);
-    scaled_t scaled;
-    scaled = (scaled_t'(g) <<< D_SCALE) >>> amount;
-    if (scaled > D_MAX) return NOTCH_D_W'(D_MAX);
-    if (scaled < -D_MAX) return -NOTCH_D_W'(D_MAX);
-    return scaled[NOTCH_D_W-1:0];
+    scaled_t half_steps;
+    scaled_t floor_value;
+    logic    round_bit;
+    half_steps  = (scaled_t'(g) <<< D_SCALE) >>> amount;
+    floor_value = half_steps >>> 1;
+    round_bit   = half_steps[0];
+    if (floor_value > D_MAX || (floor_value == D_MAX && round_bit)) return NOTCH_D_W'(D_MAX);
+    if (floor_value < -D_MAX && !(floor_value == -D_MAX - 1 && round_bit))
+      return -NOTCH_D_W'(D_MAX);
+    return floor_value[NOTCH_D_W-1:0] + NOTCH_D_W'(round_bit);
   endfunction
 
   function automatic logic signed [NOTCH_OPERAND_W-1:0] widen(
@@ -183,16 +206,23 @@ module kg_fe_notch_section
   // Decode the pole contraction ahead of the sample, which only the first sample after
   // a core reset can meet a cycle late, when its prediction is still zero
   always_ff @(posedge clk) begin
-    if (!rst_n) a_select <= '0;
-    else begin
+    if (!rst_n) begin
+      a_select  <= '0;
+      leak_mask <= '0;
+    end else begin
       for (int choice = 0; choice < A_CHOICES; choice++) begin
         a_select[choice] <= a == NOTCH_A_W'(NOTCH_A_MIN + choice);
+      end
+      for (int position = 0; position < NOTCH_A_MAX; position++) begin
+        leak_mask[position] <= NOTCH_A_W'(position) < a;
       end
     end
   end
 
-  assign rail_i = rail(in_x.i, p_now_i, a_select, in_held);
-  assign rail_q = rail(in_x.q, p_now_q, a_select, in_held);
+  // Round the leak down in even samples and up in odd ones, so that its error averages to
+  // zero and adds no DC to xf. Rounding to nearest would stop the leak of a small prediction.
+  assign rail_i = rail(in_x.i, p_now_i, a_select, leak_mask, in_round_up, in_held);
+  assign rail_q = rail(in_x.q, p_now_q, a_select, leak_mask, in_round_up, in_held);
 
   // Filter the sample
   always_ff @(posedge clk) begin
@@ -204,7 +234,7 @@ module kg_fe_notch_section
       xf_prev    <= '0;
       y          <= '0;
       adapting   <= 1'b0;
-      shift      <= '0;
+      half_shift <= '0;
       xf_clipped <= 1'b0;
       y_clipped  <= 1'b0;
     end else begin
@@ -215,7 +245,7 @@ module kg_fe_notch_section
         xf_clipped <= mode != NOTCH_OFF && (rail_i.xf_clip || rail_q.xf_clip);
         y_clipped  <= notching && (rail_i.y_sat || rail_q.y_sat);
         adapting   <= ADAPT && adapt_enable && keeps_state && !in_held;
-        shift      <= SHIFT_W'(step_size) + SHIFT_W'(top_bit(power));
+        half_shift <= SHIFT_W'(step_size) + SHIFT_W'(top_bit(power)) - SHIFT_W'(1);
         if (mode == NOTCH_OFF) begin
           xf      <= '0;
           xf_prev <= '0;
@@ -265,6 +295,12 @@ module kg_fe_notch_section
   assign w_large     = w_i > W_MAX || w_i < -W_MAX || w_q > W_MAX || w_q < -W_MAX;
   assign accept      = !w_large && result[OP_BOUND] <= BOUND && (!HALF_PLANE || v_i >= v_t'(HALF));
 
+  // Pull a zero whose update is refused in by 2^-12 of its radius, because a zero left on
+  // the circle would refuse every later update and stay behind a swept interferer
+  assign pulled_i    = z0_i - (z0_i >>> PULL_SHIFT);
+  assign pulled_q    = z0_q - (z0_q >>> PULL_SHIFT);
+  assign pull        = !HALF_PLANE || pulled_i >= HALF;
+
   // Adapt onwards from a fixed zero only inside the adaptation region
   assign fixed_start = fixed_ok && (!HALF_PLANE || fixed_z.i >= HALF_Z);
 
@@ -286,8 +322,8 @@ module kg_fe_notch_section
       if (result_valid[OP_G_I]) g_i_reg <= result[OP_G_I][NOTCH_G_W-1:0];
       d_valid <= result_valid[OP_G_Q];
       if (result_valid[OP_G_Q]) begin
-        d_i <= update_of(g_i, shift);
-        d_q <= update_of(result[OP_G_Q][NOTCH_G_W-1:0], shift);
+        d_i <= update_of(g_i, half_shift);
+        d_q <= update_of(result[OP_G_Q][NOTCH_G_W-1:0], half_shift);
       end
       if (d_valid) begin
         v_i     <= v_t'(z0_i) + v_t'(d_i);
@@ -307,6 +343,10 @@ module kg_fe_notch_section
             z0_q <= v_q[NOTCH_Z_ACC_W-1:0];
           end else begin
             bound_reject <= 1'b1;
+            if (pull) begin
+              z0_i <= pulled_i;
+              z0_q <= pulled_q;
+            end
           end
         end
       end

@@ -3,15 +3,6 @@
 if (1) begin : fe_notch_bound
   bit selected = kg_tb_test_pkg::picked("fe_notch_bound");
 
-  function automatic longint refused();
-    longint count;
-    count = 0;
-    for (int a = 0; a < NA; a++) begin
-      for (int unit = 0; unit < NOTCH_UNITS; unit++) count += models[a].notch.sections[unit][0].bound_refused;
-    end
-    return count;
-  endfunction
-
   function automatic void check_bound(input string what);
     for (int a = 0; a < NA; a++) begin
       for (int unit = 0; unit < NOTCH_UNITS; unit++) begin
@@ -27,6 +18,7 @@ if (1) begin : fe_notch_bound
   initial if (selected) begin
     notch_cfg_t cfg;
     longint     refused_before;
+    longint     pulled_before;
     #1;
     track_enable = 1'b0;
     model_enable = 1'b1;
@@ -39,11 +31,14 @@ if (1) begin : fe_notch_bound
     start();
     wait_slots(4000);
     check_bound("step shift 0");
-    $display("fe_notch_bound: %0d updates refused by the bound", refused());
-    check(refused() > 0, "the bound never refused an update");
+    $display("fe_notch_bound: %0d updates refused by the bound, %0d of them pulled the zero in", notch_refused(),
+             notch_pulled_in());
+    check(notch_refused() > 0, "the bound never refused an update");
+    check(notch_pulled_in() > 0, "no refused update pulled the zero in");
 
     // Start from zeros on the unit circle
-    refused_before = refused();
+    refused_before = notch_refused();
+    pulled_before = notch_pulled_in();
     cfg.unit[0] = notch_unit(NOTCH_FIXED, 8, 0);
     cfg.unit[0].fixed_z = zero_of(16384, 0);
     cfg.unit[1] = notch_unit(NOTCH_FIXED, 8, 0);
@@ -79,7 +74,9 @@ if (1) begin : fe_notch_bound
       wait_slots(800);
       check_bound($sformatf("round %0d", round));
     end
-    $display("fe_notch_bound: %0d updates refused by the bound after the fixed start", refused() - refused_before);
+    $display("fe_notch_bound: %0d updates refused by the bound after the fixed start, %0d of them pulled the zero in",
+             notch_refused() - refused_before, notch_pulled_in() - pulled_before);
+    check(notch_pulled_in() > pulled_before, "no refused update pulled the zero in after the fixed start");
     finish("fe_notch_bound");
   end
 end

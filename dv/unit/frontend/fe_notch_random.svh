@@ -53,6 +53,8 @@ if (1) begin : fe_notch_random
       for (int a = 0; a < NA; a++) $display("fe_notch_random:   %s", notch_summary(a));
     end
     $display("fe_notch_random: %0d slots, %0d events matched", slots.size(), events_matched);
+    $display("fe_notch_random: %0d updates refused by the bound, %0d of them pulled the zero in", notch_refused(),
+             notch_pulled_in());
     finish("fe_notch_random");
   end
 end

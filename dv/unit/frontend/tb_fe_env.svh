@@ -817,6 +817,25 @@ function automatic longint status_z2(input int antenna, input int unit);
   return z_i * z_i + z_q * z_q;
 endfunction
 
+// Count the model's updates refused by the bound, and those of them that pulled the zero in
+function automatic longint notch_refused();
+  longint count;
+  count = 0;
+  for (int a = 0; a < NA; a++) begin
+    for (int unit = 0; unit < NOTCH_UNITS; unit++) count += models[a].notch.sections[unit][0].bound_refused;
+  end
+  return count;
+endfunction
+
+function automatic longint notch_pulled_in();
+  longint count;
+  count = 0;
+  for (int a = 0; a < NA; a++) begin
+    for (int unit = 0; unit < NOTCH_UNITS; unit++) count += models[a].notch.sections[unit][0].pulled_in;
+  end
+  return count;
+endfunction
+
 function automatic string notch_summary(input int antenna);
   string text;
   text = $sformatf("antenna %0d gain %0d clip %0d flag %0d", antenna, notch_status[antenna].gain,

@@ -75,15 +75,18 @@ package tb_fe_notch_pkg;
     longint power;
     longint pending_i;
     longint pending_q;
+    bit     pending;
     bit     xf_clipped;
     bit     y_saturated;
     int     bound_refused;
+    int     pulled_in;
     bit     half_plane;
 
     function new(input bit leader_of_pair = 1'b0);
       half_plane = leader_of_pair;
       clear();
       bound_refused = 0;
+      pulled_in = 0;
     endfunction
 
     // A lite pair's leader rests at 0.5 and adapts in the half-plane of real part 0.5 and above
@@ -96,13 +99,19 @@ package tb_fe_notch_pkg;
     endfunction
 
     function void clear();
-      z0_i = half_plane ? HALF : 0;
-      z0_q = 0;
-      xf_i = 0;
-      xf_q = 0;
+      z0_i  = half_plane ? HALF : 0;
+      z0_q  = 0;
+      xf_i  = 0;
+      xf_q  = 0;
       power = 0;
+      drop_pending();
+    endfunction
+
+    // Drop an update pending from the sample before
+    function void drop_pending();
       pending_i = 0;
       pending_q = 0;
+      pending   = 1'b0;
     endfunction
 
     function longint z_i();
@@ -123,22 +132,29 @@ package tb_fe_notch_pkg;
       return bound_to(value, -Y_LIMIT, Y_LIMIT);
     endfunction
 
-    // Run one sample with zero operand (zi, zq); adapt selects the update
+    // Run one sample with zero operand (zi, zq); adapt selects the update, and leak_up rounds the leak up
     function void run(input longint zi, input longint zq, input longint x_i, input longint x_q, input bit live,
-                      input int a, input int step_shift, input bit adapt, output longint y_i, output longint y_q);
+                      input int a, input int step_shift, input bit adapt, input bit leak_up, output longint y_i,
+                      output longint y_q);
       longint p_i;
       longint p_q;
+      longint leak_i;
+      longint leak_q;
+      longint round_up;
       longint next_i;
       longint next_q;
       xf_clipped = 1'b0;
       y_saturated = 1'b0;
 
-      // Form the shared product, AR state and output
+      // Form the shared product, leak, AR state and output
       p_i = (zi * xf_i - zq * xf_q + 8192) >>> 14;
       p_q = (zi * xf_q + zq * xf_i + 8192) >>> 14;
+      round_up = leak_up ? (longint'(1) << a) - 1 : 0;
+      leak_i = (p_i + round_up) >>> a;
+      leak_q = (p_q + round_up) >>> a;
       if (live) begin
-        next_i = clip_xf(x_i + p_i - (p_i >>> a));
-        next_q = clip_xf(x_q + p_q - (p_q >>> a));
+        next_i = clip_xf(x_i + p_i - leak_i);
+        next_q = clip_xf(x_q + p_q - leak_q);
         y_i = sat_y(next_i - p_i);
         y_q = sat_y(next_q - p_q);
       end else begin
@@ -148,8 +164,8 @@ package tb_fe_notch_pkg;
         y_q = 0;
       end
 
-      // Apply the update pending from the sample before
-      if (pending_i != 0 || pending_q != 0) begin
+      // Apply the update pending from the sample before, or pull the zero in when the bound refuses it
+      if (pending) begin
         longint v_i;
         longint v_q;
         v_i = z0_i + pending_i;
@@ -158,24 +174,37 @@ package tb_fe_notch_pkg;
           z0_i = v_i;
           z0_q = v_q;
         end else begin
+          longint inner_i;
+          longint inner_q;
           bound_refused++;
+          inner_i = z0_i - (z0_i >>> 12);
+          inner_q = z0_q - (z0_q >>> 12);
+
+          // A lite pair's leader keeps its zero when the pulled-in one leaves the half-plane
+          if (!half_plane || inner_i >= HALF) begin
+            z0_i = inner_i;
+            z0_q = inner_q;
+            pulled_in++;
+          end
         end
-        pending_i = 0;
-        pending_q = 0;
+        drop_pending();
       end
 
-      // Set a new update on a live sample
+      // Set a new update, rounded to nearest, on a live sample
       if (live && adapt) begin
         longint g_i;
         longint g_q;
+        longint half_step;
         int     exponent;
         int     shift;
         g_i = y_i * xf_i + y_q * xf_q;
         g_q = y_q * xf_i - y_i * xf_q;
         exponent = power < 2 ? 0 : highest_bit(power);
         shift = step_shift > a ? step_shift : a;
-        pending_i = bound_to((g_i <<< 22) >>> (shift + exponent), -D_LIMIT, D_LIMIT);
-        pending_q = bound_to((g_q <<< 22) >>> (shift + exponent), -D_LIMIT, D_LIMIT);
+        half_step = longint'(1) << (shift + exponent - 1);
+        pending_i = bound_to(((g_i <<< 22) + half_step) >>> (shift + exponent), -D_LIMIT, D_LIMIT);
+        pending_q = bound_to(((g_q <<< 22) + half_step) >>> (shift + exponent), -D_LIMIT, D_LIMIT);
+        pending = 1'b1;
         power = power + (((next_i * next_i + next_q * next_q) - power) >>> 5);
       end
 
@@ -298,8 +327,7 @@ package tb_fe_notch_pkg;
         end
         if (mode == NOTCH_FIXED) begin
           fixed_zero(cfg, unit, sections[unit][0].z0_i, sections[unit][0].z0_q);
-          sections[unit][0].pending_i = 0;
-          sections[unit][0].pending_q = 0;
+          sections[unit][0].drop_pending();
         end
         if (last_mode[unit] == NOTCH_FIXED && (mode == NOTCH_AUTO || mode == NOTCH_FORCED) &&
             !sections[unit][0].in_region(sections[unit][0].z0_i, sections[unit][0].z0_q)) begin
@@ -354,9 +382,13 @@ package tb_fe_notch_pkg;
             longint y_i;
             longint y_q;
             longint section_zi;
+            bit     leak_up;
             section_zi = section == 0 ? zi : -zi;
-            sections[unit][section].run(section_zi, zq, x_i, x_q, live, a, step_shift,
-                                        section == 0 && adapting[unit], y_i, y_q);
+
+            // Round the leak up in odd samples, and in even ones for a lite pair's follower
+            leak_up = n[0] ^ (section == 1);
+            sections[unit][section].run(section_zi, zq, x_i, x_q, live, a, step_shift, section == 0 && adapting[unit],
+                                        leak_up, y_i, y_q);
             if (sections[unit][section].xf_clipped) xf_limit[unit] = 1'b1;
             if (notching[unit]) begin
               saturated |= sections[unit][section].y_saturated;
