@@ -333,8 +333,10 @@ def false_engage(build, settings, runs, lines, chunk_ms=2.5, overlap=8192, **opt
 # Sweep rate
 
 def chirp(n, fs, start_freq, rate_hz_per_s, amplitude, start=0):
-    t = np.maximum(np.arange(n)[:, None] - start, 0) / fs
-    return amplitude * np.exp(2j * np.pi * (start_freq * t + 0.5 * rate_hz_per_s * t ** 2))
+    # Hold the tone at start_freq until the sweep starts
+    t = np.arange(n)[:, None] / fs
+    swept = np.maximum(np.arange(n)[:, None] - start, 0) / fs
+    return amplitude * np.exp(2j * np.pi * (start_freq * t + 0.5 * rate_hz_per_s * swept ** 2))
 
 
 def sweep_limit(rates_khz_ms, lines, jn_db=30.0, offset=0.3e6):
@@ -569,7 +571,7 @@ def main():
         false_engage("lite", settings, args.noise_runs, lines, real_floor=0.5)
 
     if "sweep" in steps:
-        sweep_limit([0, 10, 50, 200, 500, 1000, 2000, 5000], lines)
+        sweep_limit([0, 10, 50, 200, 300, 400, 500, 1000, 2000, 5000], lines)
     if "bias" in steps:
         bias_table([0.1e6, 0.3e6, 0.5e6, 1.0e6, 2.0e6], range(3, 9), lines)
 

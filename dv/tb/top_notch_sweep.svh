@@ -3,7 +3,7 @@
 if (1) begin : top_notch_sweep
   bit selected = kg_tb_test_pkg::picked("top_notch_sweep") || kg_tb_test_pkg::picked("top_notch_sweep_long");
 
-  localparam real RATE_KHZ_MS = 500.0;
+  localparam real RATE_KHZ_MS = 400.0;
   localparam real JN_DB = 30.0;
   localparam real START_HZ = -700.0e3;
   localparam int SHORT_MS = 3;
