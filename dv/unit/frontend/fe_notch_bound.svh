@@ -77,6 +77,9 @@ if (1) begin : fe_notch_bound
     $display("fe_notch_bound: %0d updates refused by the bound after the fixed start, %0d of them pulled the zero in",
              notch_refused() - refused_before, notch_pulled_in() - pulled_before);
     check(notch_pulled_in() > pulled_before, "no refused update pulled the zero in after the fixed start");
+
+    // Check that a lite leader kept its zero when pulling it in would leave the half-plane
+    if (REAL_IF_INPUT) check(notch_refused() > notch_pulled_in(), "every refused update pulled a lite leader in");
     finish("fe_notch_bound");
   end
 end
