@@ -3,8 +3,10 @@ top_FILES := dv/tb/top.f
 top_TOP := tb_top
 top_BUILDS := survey lite
 top_RANDOM_INIT := kg_tb_dut
-# Verilator runs the top level in lite only in make test, and in survey in make test-long, because its
-# survey build and runs take about a fifth of the CI's processor time
+# Verilator runs the top level in lite in make test. In survey it runs there only the notch tests of features that
+# lite lacks (pulses above the gain loop's level, a second antenna, a CW at 20 dB), each through its own
+# <test>_CI_BUILDS_verilator. These cost the survey build (17 minutes of processor time) and 23 minutes of runs, and
+# the other survey runs go to make test-long to keep make test within its processor-time budget
 top_CI_BUILDS_verilator := lite
 
 TESTS += top_smoke
@@ -200,14 +202,13 @@ top_notch_cw_20_BENCH := top
 top_notch_cw_20_BUILDS := survey
 top_notch_cw_20_SEEDS := amber
 top_notch_cw_20_FLAGS := +jn_db=20
+top_notch_cw_20_CI_BUILDS_verilator := survey
 
 TESTS += top_notch_cw_30
 top_notch_cw_30_BENCH := top
 top_notch_cw_30_BUILDS := survey
 top_notch_cw_30_SEEDS := amber
 top_notch_cw_30_FLAGS := +jn_db=30
-# The zero sits 0.86 kHz below the CW in survey against a bound of 0.77 kHz (README, known issues)
-top_notch_cw_30_KNOWN := 1
 
 TESTS += top_notch_cw_long
 top_notch_cw_long_BENCH := top
@@ -236,11 +237,9 @@ top_notch_cw_off_SEEDS := amber
 top_notch_cw_off_FLAGS := +jn_db=10 +long +notch_off
 top_notch_cw_off_LONG := 1
 
-# Known issue in lite: the second unit engages near 0 Hz and leaves the weaker CW at IF + 400 kHz unnotched
 TESTS += top_notch_two
 top_notch_two_BENCH := top
 top_notch_two_SEEDS := amber
-top_notch_two_KNOWN := 1
 
 TESTS += top_notch_two_long
 top_notch_two_long_BENCH := top
@@ -253,6 +252,7 @@ TESTS += top_notch_pulses
 top_notch_pulses_BENCH := top
 top_notch_pulses_BUILDS := survey
 top_notch_pulses_SEEDS := amber
+top_notch_pulses_CI_BUILDS_verilator := survey
 
 TESTS += top_notch_pulses_long
 top_notch_pulses_long_BENCH := top
@@ -267,8 +267,6 @@ top_notch_switch_SEEDS := amber
 TESTS += top_notch_sweep
 top_notch_sweep_BENCH := top
 top_notch_sweep_SEEDS := amber
-# The survey output rises 3.2 and 3.8 dB over the static case at 500 kHz/ms, against 3 dB (README, known issues)
-top_notch_sweep_KNOWN := 1
 
 TESTS += top_notch_sweep_long
 top_notch_sweep_long_BENCH := top
@@ -284,9 +282,12 @@ top_notch_noise_long_BENCH := top
 top_notch_noise_long_SEEDS := amber
 top_notch_noise_long_LONG := 1
 
-# A 10 ms snapshot capture under the interference before the search, so Verilator runs it in make test-long only
+# A 10 ms snapshot capture under the interference before the search. Under Verilator the capture is counted from
+# antenna 0's last notch event and overlaps the move, which takes 4.6 M cycles against 6.5 M. The simulator keeps
+# the full wait after the move
 TESTS += top_notch_antenna
 top_notch_antenna_BENCH := top
 top_notch_antenna_BUILDS := survey
 top_notch_antenna_SEEDS := amber
-top_notch_antenna_CI_BUILDS_verilator := none
+top_notch_antenna_CI_BUILDS_verilator := survey
+top_notch_antenna_FLAGS_verilator := +overlap_capture

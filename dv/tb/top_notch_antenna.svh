@@ -30,6 +30,7 @@ if (1) begin : top_notch_antenna
   endtask
 
   initial if (selected) begin
+    automatic bit overlap_capture = $test$plusargs("overlap_capture");
     automatic int quiet_satellites[$];
     automatic int loud_satellites[$];
     automatic int target;
@@ -41,6 +42,7 @@ if (1) begin : top_notch_antenna
     automatic real true_bins;
     automatic longint n;
     automatic longint on_n;
+    automatic longint capture_from;
     automatic int block;
     automatic search_job_t job;
     automatic search_event_t result;
@@ -94,9 +96,18 @@ if (1) begin : top_notch_antenna
     env.read_sample(n);
     truth = truth_at(target, 0, n, 0.0);
     job.centre_doppler = int'(truth.doppler_hz / 62.5) + env.random.range(-12, 12);
-    $display("[%0d] capturing %0d samples under the interference", env.cycle, SNAPSHOT_SAMPLES);
+
+    // Wait for a whole snapshot after the move. With +overlap_capture the wait counts from antenna 0's last notch
+    // event instead, so that the capture overlaps the move and takes about 2 M cycles off a Verilator run
+    capture_from = n;
+    if (overlap_capture) begin
+      foreach (notch_events[i]) if (notch_events[i].antenna == 0) capture_from = notch_events[i].sample;
+    end
+    $display("[%0d] capturing %0d samples under the interference from sample %0d", env.cycle, SNAPSHOT_SAMPLES,
+             capture_from);
     $fflush();
-    for (longint waited = 0; waited < SNAPSHOT_SAMPLES + 2000; waited += NOTCH_MS) notch_run(1, 1'b0, "capture");
+    for (longint waited = n - capture_from; waited < SNAPSHOT_SAMPLES + 2000; waited += NOTCH_MS)
+      notch_run(1, 1'b0, "capture");
     centre_snapshot(target, 0, 30, block);
     job.first_block = block;
     job.last_block = block;
