@@ -55,6 +55,8 @@ module kg_loop_filter
   localparam int SPLIT_W = 12;
   localparam int SCALED_PART_W = DISC_W + SPLIT_W + 8;
   localparam int FREQ_COEF_W = COEF_W + EPOCHS_W + 2 * PULLIN_SHIFT_MAX;
+  localparam int FLL_FREQ_COEF_W = COEF_W + PULLIN_SHIFT_MAX;
+  localparam int FLL_ACCEL_COEF_W = COEF_W + 2 * PULLIN_SHIFT_MAX;
   localparam logic signed [ACC_W-1:0] RATE_HALF_LSB = ACC_W'(1) <<< (FREQ_FRAC_W - 1);
 
   // round(2^32 / 1540), carrier to chip rate
@@ -69,10 +71,12 @@ module kg_loop_filter
   logic signed [DISC_W+SPLIT_W:0] pll_freq_lower;
   logic signed [DISC_W+COEF_W+2*EPOCHS_W-SPLIT_W:0] pll_accel_upper;
   logic signed [DISC_W+SPLIT_W:0] pll_accel_lower;
-  logic [COEF_W+PULLIN_SHIFT_MAX-1:0] fll_freq_coef;
-  logic [COEF_W+2*PULLIN_SHIFT_MAX-1:0] fll_accel_coef;
-  logic signed [PROD_W+PULLIN_SHIFT_MAX-1:0] fll_freq;
-  logic signed [PROD_W+2*PULLIN_SHIFT_MAX-1:0] fll_accel;
+  logic [FLL_FREQ_COEF_W-1:0] fll_freq_coef;
+  logic [FLL_ACCEL_COEF_W-1:0] fll_accel_coef;
+  logic signed [DISC_W+FLL_FREQ_COEF_W-SPLIT_W:0] fll_freq_upper;
+  logic signed [DISC_W+SPLIT_W:0] fll_freq_lower;
+  logic signed [DISC_W+FLL_ACCEL_COEF_W-SPLIT_W:0] fll_accel_upper;
+  logic signed [DISC_W+SPLIT_W:0] fll_accel_lower;
   logic signed [SCALED_PART_W-1:0] pll_accel_upper_scaled;
   logic signed [SCALED_PART_W-1:0] pll_accel_lower_scaled;
   logic signed [ACC_W-1:0] freq_step;
@@ -100,8 +104,8 @@ module kg_loop_filter
   logic [PULLIN_DLL_SHIFT_W-1:0] dll_left_shift;
   logic [CODE_RATE_W-1:0] code_aided;
 
-  assign fll_freq_wide = ACC_W'(fll_freq);
-  assign fll_accel_wide = ACC_W'(fll_accel);
+  assign fll_freq_wide = (ACC_W'(fll_freq_upper) <<< SPLIT_W) + ACC_W'(fll_freq_lower);
+  assign fll_accel_wide = (ACC_W'(fll_accel_upper) <<< SPLIT_W) + ACC_W'(fll_accel_lower);
   assign aid_sum = (AID_SUM_W'(aid_high_upper) <<< (16 + SPLIT_W)) + (AID_SUM_W'(aid_high_lower) <<< 16) +
       (AID_SUM_W'(aid_low_upper) <<< SPLIT_W) + AID_SUM_W'(aid_low_lower);
   assign accel_into_freq = acc_accel_next >>> ACCEL_SHIFT;
@@ -116,8 +120,8 @@ module kg_loop_filter
   always_ff @(posedge clk) begin
     // Widen FLL coefficients early in pull-in
     if (step[3]) begin
-      fll_freq_coef  <= (COEF_W + PULLIN_SHIFT_MAX)'(cfg.fll_k1) << wide_shift;
-      fll_accel_coef <= (COEF_W + 2 * PULLIN_SHIFT_MAX)'(cfg.fll_k2) << (2 * wide_shift);
+      fll_freq_coef  <= FLL_FREQ_COEF_W'(cfg.fll_k1) << wide_shift;
+      fll_accel_coef <= FLL_ACCEL_COEF_W'(cfg.fll_k2) << (2 * wide_shift);
     end
 
     // Scale the frequency coefficient to 10 ms dumps, or widen it early in pull-in. The product is
@@ -142,24 +146,32 @@ module kg_loop_filter
       pll_freq_lower <= freq_error * $signed({1'b0, freq_coef_scaled[SPLIT_W-1:0]});
     end
 
-    // Multiply FLL error and scale the PLL acceleration to 10 ms dumps, or widen it early in pull-in. The
-    // two acceleration parts are scaled apart and joined in the next step, so that the join and the scaling
-    // are not in one cycle.
+    // Scale the PLL acceleration to 10 ms dumps, or widen it early in pull-in. The two acceleration parts
+    // are scaled apart and joined in the next step, so that the join and the scaling are not in one cycle.
     if (step[4]) begin
       pll_accel_upper_scaled <= long_dump ? (pll_accel_upper_wide <<< 6) + (pll_accel_upper_wide <<< 5) +
           (pll_accel_upper_wide <<< 2) : pll_accel_upper_wide <<< (3 * wide_shift);
       pll_accel_lower_scaled <= long_dump ? (pll_accel_lower_wide <<< 6) + (pll_accel_lower_wide <<< 5) +
           (pll_accel_lower_wide <<< 2) : pll_accel_lower_wide <<< (3 * wide_shift);
-      if (fll_on) begin
-        fll_freq  <= fll_disc * $signed({1'b0, fll_freq_coef});
-        fll_accel <= fll_disc * $signed({1'b0, fll_accel_coef});
-      end else begin
-        fll_freq  <= '0;
-        fll_accel <= '0;
-      end
       prop_term <= (ACC_W'(pll_prop) <<< (FREQ_FRAC_W - PROP_SHIFT + 32'(wide_shift))) + RATE_HALF_LSB;
       prop_product <= (DISC_W + COEF_W + 3)'(pll_prop) <<< wide_shift;
       dll_left_shift <= widen.dll;
+    end
+
+    // Multiply FLL error in two parts of each widened coefficient, like the PLL products, because the full
+    // width misses the clock. The parts are summed with the PLL terms in the next step.
+    if (step[4]) begin
+      if (fll_on) begin
+        fll_freq_upper  <= fll_disc * $signed({1'b0, fll_freq_coef[FLL_FREQ_COEF_W-1:SPLIT_W]});
+        fll_freq_lower  <= fll_disc * $signed({1'b0, fll_freq_coef[SPLIT_W-1:0]});
+        fll_accel_upper <= fll_disc * $signed({1'b0, fll_accel_coef[FLL_ACCEL_COEF_W-1:SPLIT_W]});
+        fll_accel_lower <= fll_disc * $signed({1'b0, fll_accel_coef[SPLIT_W-1:0]});
+      end else begin
+        fll_freq_upper  <= '0;
+        fll_freq_lower  <= '0;
+        fll_accel_upper <= '0;
+        fll_accel_lower <= '0;
+      end
     end
 
     // Sum the integrator inputs
