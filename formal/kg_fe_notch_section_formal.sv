@@ -36,6 +36,7 @@ module kg_fe_notch_section_formal
   logic                                    fixed_ok;
   notch_z_t                                fixed_z;
   notch_dot_t      [        NOTCH_OPS-1:0] result;
+  notch_inexact_t  [        NOTCH_OPS-1:0] result_inexact;
   notch_operands_t [        NOTCH_OPS-1:0] operands;
   notch_z_t                                z;
   logic                                    fixed_sample;
@@ -56,35 +57,36 @@ module kg_fe_notch_section_formal
       .ADAPT     (1'b1),
       .HALF_PLANE(HALF_PLANE)
   ) u_section (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (in_valid),
-      .in_held     (in_held),
-      .in_round_up (in_round_up),
-      .in_x        (in_x),
-      .mode        (mode),
-      .next_mode   (next_mode),
-      .next_fixed_z(next_fixed_z),
-      .a           (a),
-      .step_shift  (step_shift),
-      .fixed_z     (fixed_z),
-      .fixed_ok    (fixed_ok),
-      .notching    (notching),
-      .adapt_enable(adapt_enable),
-      .lead_z      ('0),
-      .lead_z_next ('0),
-      .z_take      (z_take),
-      .result_valid(result_valid),
-      .result      (result),
-      .operands    (operands),
-      .out_valid   (),
-      .out_held    (),
-      .out_x       (),
-      .z           (z),
-      .z_next      (),
-      .xf_clipped  (),
-      .y_clipped   (),
-      .bound_reject()
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (in_valid),
+      .in_held       (in_held),
+      .in_round_up   (in_round_up),
+      .in_x          (in_x),
+      .mode          (mode),
+      .next_mode     (next_mode),
+      .next_fixed_z  (next_fixed_z),
+      .a             (a),
+      .step_shift    (step_shift),
+      .fixed_z       (fixed_z),
+      .fixed_ok      (fixed_ok),
+      .notching      (notching),
+      .adapt_enable  (adapt_enable),
+      .lead_z        ('0),
+      .lead_z_next   ('0),
+      .z_take        (z_take),
+      .result_valid  (result_valid),
+      .result        (result),
+      .result_inexact(result_inexact),
+      .operands      (operands),
+      .out_valid     (),
+      .out_held      (),
+      .out_x         (),
+      .z             (z),
+      .z_next        (),
+      .xf_clipped    (),
+      .y_clipped     (),
+      .bound_reject  ()
   );
 
   // Start in reset
@@ -117,12 +119,22 @@ module kg_fe_notch_section_formal
   always_comb begin
     result = result_free;
     result[OP_BOUND] = square_sum(operands[OP_BOUND].a0, operands[OP_BOUND].a1);
+    for (int op = 0; op < NOTCH_OPS; op++)
+    result_inexact[op] = inexact_of(result[op][NOTCH_Z_FRAC+:NOTCH_A_MAX]);
   end
 
   // Note whether the zero operand belongs to a fixed sample
   always_ff @(posedge clk) begin
     if (!rst_n) fixed_sample <= 1'b0;
     else if (in_valid) fixed_sample <= mode == NOTCH_FIXED;
+  end
+
+  // Keep the inexact flags of each held prediction true to its low bits
+  always_comb begin
+    if (started) begin
+      a_inexact_i : assert (u_section.inexact_i == inexact_of(u_section.p_i[NOTCH_A_MAX-1:0]));
+      a_inexact_q : assert (u_section.inexact_q == inexact_of(u_section.p_q[NOTCH_A_MAX-1:0]));
+    end
   end
 
   // Keep the zero and every zero operand in the adaptation region

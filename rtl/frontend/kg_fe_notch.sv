@@ -47,6 +47,7 @@ module kg_fe_notch
   logic            [    NOTCH_DOTS-1:0][NOTCH_SECTIONS*NOTCH_OPS-1:0] product_select;
   logic            [    NOTCH_DOTS-1:0][NOTCH_SECTIONS*NOTCH_OPS-1:0] result_select;
   notch_dot_t      [    NOTCH_DOTS-1:0]                               dot_result;
+  notch_inexact_t  [    NOTCH_DOTS-1:0]                               dot_inexact;
 
   logic            [NOTCH_SECTIONS-1:0]                               section_in_valid;
   logic            [NOTCH_SECTIONS-1:0]                               section_in_held;
@@ -59,6 +60,7 @@ module kg_fe_notch
   logic            [NOTCH_SECTIONS-1:0]                               z_take;
   logic            [NOTCH_SECTIONS-1:0][               NOTCH_OPS-1:0] result_valid;
   notch_dot_t      [NOTCH_SECTIONS-1:0][               NOTCH_OPS-1:0] result;
+  notch_inexact_t  [NOTCH_SECTIONS-1:0][               NOTCH_OPS-1:0] result_inexact;
   notch_operands_t [NOTCH_SECTIONS-1:0][               NOTCH_OPS-1:0] operands;
   logic            [NOTCH_SECTIONS-1:0]                               section_out_valid;
   logic            [NOTCH_SECTIONS-1:0]                               section_out_held;
@@ -202,19 +204,24 @@ module kg_fe_notch
         .zero_prediction(zero_prediction),
         .result         (dot_result[dot])
     );
+
+    // Flag inexact leaks beside the routing, to keep the decode off the recursion's carry
+    assign dot_inexact[dot] = inexact_of(dot_result[dot][NOTCH_Z_FRAC+:NOTCH_A_MAX]);
   end
 
   // Route the results back
   always_comb begin
-    result_valid = '0;
-    result       = '0;
-    z_take       = '0;
+    result_valid   = '0;
+    result         = '0;
+    result_inexact = '0;
+    z_take         = '0;
     for (int dot = 0; dot < NOTCH_DOTS; dot++) begin
       for (int section = 0; section < NOTCH_SECTIONS; section++) begin
         for (int op = 0; op < NOTCH_OPS; op++) begin
           if (result_select[dot][section*NOTCH_OPS+op]) begin
-            result_valid[section][op] = 1'b1;
-            result[section][op]       = dot_result[dot];
+            result_valid[section][op]   = 1'b1;
+            result[section][op]         = dot_result[dot];
+            result_inexact[section][op] = dot_inexact[dot];
           end
         end
         if (issue_tag[dot].valid && issue_tag[dot].section == NOTCH_SECTION_W'(section) &&
@@ -279,35 +286,36 @@ module kg_fe_notch
         .ADAPT     (LEAD),
         .HALF_PLANE(REAL_IF_INPUT && LEAD)
     ) u_section (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .in_valid    (section_in_valid[section]),
-        .in_held     (section_in_held[section]),
-        .in_round_up (section_round_up[section]),
-        .in_x        (section_in_x[section]),
-        .mode        (unit_mode[UNIT]),
-        .next_mode   (NEXT_FROM_PORT ? cfg.unit[UNIT].mode : settings.unit[UNIT].mode),
-        .next_fixed_z(NEXT_FROM_PORT ? cfg.unit[UNIT].fixed_z : settings.unit[UNIT].fixed_z),
-        .a           (a_limit[UNIT]),
-        .step_shift  (settings.unit[UNIT].step_shift),
-        .fixed_z     (fixed_zero[UNIT]),
-        .fixed_ok    (fixed_ok[UNIT]),
-        .notching    (section_notching[section]),
-        .adapt_enable(section_adapt[section]),
-        .lead_z      (section_z[UNIT*PAIR]),
-        .lead_z_next (section_z_next[UNIT*PAIR]),
-        .z_take      (z_take[section]),
-        .result_valid(result_valid[section]),
-        .result      (result[section]),
-        .operands    (operands[section]),
-        .out_valid   (section_out_valid[section]),
-        .out_held    (section_out_held[section]),
-        .out_x       (section_out_x[section]),
-        .z           (section_z[section]),
-        .z_next      (section_z_next[section]),
-        .xf_clipped  (xf_clipped[section]),
-        .y_clipped   (y_clipped[section]),
-        .bound_reject(bound_reject[section])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .in_valid      (section_in_valid[section]),
+        .in_held       (section_in_held[section]),
+        .in_round_up   (section_round_up[section]),
+        .in_x          (section_in_x[section]),
+        .mode          (unit_mode[UNIT]),
+        .next_mode     (NEXT_FROM_PORT ? cfg.unit[UNIT].mode : settings.unit[UNIT].mode),
+        .next_fixed_z  (NEXT_FROM_PORT ? cfg.unit[UNIT].fixed_z : settings.unit[UNIT].fixed_z),
+        .a             (a_limit[UNIT]),
+        .step_shift    (settings.unit[UNIT].step_shift),
+        .fixed_z       (fixed_zero[UNIT]),
+        .fixed_ok      (fixed_ok[UNIT]),
+        .notching      (section_notching[section]),
+        .adapt_enable  (section_adapt[section]),
+        .lead_z        (section_z[UNIT*PAIR]),
+        .lead_z_next   (section_z_next[UNIT*PAIR]),
+        .z_take        (z_take[section]),
+        .result_valid  (result_valid[section]),
+        .result        (result[section]),
+        .result_inexact(result_inexact[section]),
+        .operands      (operands[section]),
+        .out_valid     (section_out_valid[section]),
+        .out_held      (section_out_held[section]),
+        .out_x         (section_out_x[section]),
+        .z             (section_z[section]),
+        .z_next        (section_z_next[section]),
+        .xf_clipped    (xf_clipped[section]),
+        .y_clipped     (y_clipped[section]),
+        .bound_reject  (bound_reject[section])
     );
   end
 

@@ -20,6 +20,7 @@ package kg_fe_notch_pkg;
   localparam int NOTCH_Q_W = 20;
   localparam int NOTCH_EXPONENT_W = 5;
   localparam int NOTCH_LEAK_SHIFT = 5;
+  localparam int NOTCH_A_CHOICES = NOTCH_A_MAX - NOTCH_A_MIN + 1;
 
   typedef enum logic [2:0] {
     OP_P_I   = 3'd0,
@@ -54,6 +55,9 @@ package kg_fe_notch_pkg;
 
   typedef logic signed [NOTCH_DOT_W-1:0] notch_dot_t;
 
+  // Inexact leak flags of a prediction, one per pole contraction
+  typedef logic [NOTCH_A_CHOICES-1:0] notch_inexact_t;
+
   typedef struct packed {
     logic                       valid;
     logic [NOTCH_SECTION_W-1:0] section;
@@ -73,6 +77,15 @@ package kg_fe_notch_pkg;
       if (value[position]) index = NOTCH_EXPONENT_W'(position);
     end
     return index;
+  endfunction
+
+  // Flag, for each pole contraction a, a prediction whose low a bits are not all zero
+  function automatic notch_inexact_t inexact_of(input logic [NOTCH_A_MAX-1:0] low);
+    notch_inexact_t flags;
+    for (int choice = 0; choice < NOTCH_A_CHOICES; choice++) begin
+      flags[choice] = (low & NOTCH_A_MAX'((1 << (NOTCH_A_MIN + choice)) - 1)) != '0;
+    end
+    return flags;
   endfunction
 
   // Leak the estimate towards the new power

@@ -33,6 +33,7 @@ module kg_fe_notch_section
     input  logic                                z_take,
     input  logic            [    NOTCH_OPS-1:0] result_valid,
     input  notch_dot_t      [    NOTCH_OPS-1:0] result,
+    input  notch_inexact_t  [    NOTCH_OPS-1:0] result_inexact,
     /* verilator lint_on UNUSEDSIGNAL */
     output notch_operands_t [    NOTCH_OPS-1:0] operands,
     output logic                                out_valid,
@@ -50,7 +51,7 @@ module kg_fe_notch_section
   localparam int D_SCALE = NOTCH_Z_ACC_FRAC;
   localparam int SCALED_W = NOTCH_G_W + D_SCALE;
   localparam int W_W = NOTCH_V_W - (NOTCH_Z_ACC_FRAC - NOTCH_Z_FRAC);
-  localparam int A_CHOICES = NOTCH_A_MAX - NOTCH_A_MIN + 1;
+  localparam int A_CHOICES = NOTCH_A_CHOICES;
   localparam int PULL_SHIFT = 12;
 
   typedef logic signed [NOTCH_P_W-1:0] p_t;
@@ -87,7 +88,10 @@ module kg_fe_notch_section
   p_t                              p_now_q;
   notch_z_t                        z_adapt;
   logic        [    A_CHOICES-1:0] a_select;
-  logic        [  NOTCH_A_MAX-1:0] leak_mask;
+  logic        [    A_CHOICES-1:0] inexact_i;
+  logic        [    A_CHOICES-1:0] inexact_q;
+  logic        [    A_CHOICES-1:0] inexact_now_i;
+  logic        [    A_CHOICES-1:0] inexact_now_q;
   rail_t                           rail_i;
   rail_t                           rail_q;
 
@@ -119,7 +123,7 @@ module kg_fe_notch_section
 
   function automatic rail_t rail(
       input logic signed [NOTCH_SAMPLE_W-1:0] x, input p_t p, input logic [A_CHOICES-1:0] a_shift,
-      input logic [NOTCH_A_MAX-1:0] low_mask, input logic round_up, input logic held);
+      input logic [A_CHOICES-1:0] inexact, input logic round_up, input logic held);
     sum_t  prediction;
     sum_t  feedback;
     sum_t  not_leak;
@@ -134,8 +138,9 @@ module kg_fe_notch_section
     end
 
     // Subtract the leak through the adder's carry, since -r is ~floor + 1 when r is the floor
-    // and ~floor when r is one above it
-    floor_only  = !round_up || (p[NOTCH_A_MAX-1:0] & low_mask) == '0;
+    // and ~floor when r is one above it. The inexact flags arrive decoded for every a, so the
+    // carry passes only the one-hot select that the shifted operand passes.
+    floor_only  = !round_up || (inexact & a_shift) == '0;
     not_leak    = ~feedback;
     full        = held ? prediction : sum_t'(x) + prediction + not_leak + sum_t'(floor_only);
     out.xf_clip = full > XF_MAX || full < XF_MIN;
@@ -191,11 +196,19 @@ module kg_fe_notch_section
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p_i <= '0;
-      p_q <= '0;
+      p_i       <= '0;
+      p_q       <= '0;
+      inexact_i <= '0;
+      inexact_q <= '0;
     end else begin
-      if (result_valid[OP_P_I]) p_i <= prediction_of(result[OP_P_I]);
-      if (result_valid[OP_P_Q]) p_q <= prediction_of(result[OP_P_Q]);
+      if (result_valid[OP_P_I]) begin
+        p_i       <= prediction_of(result[OP_P_I]);
+        inexact_i <= result_inexact[OP_P_I];
+      end
+      if (result_valid[OP_P_Q]) begin
+        p_q       <= prediction_of(result[OP_P_Q]);
+        inexact_q <= result_inexact[OP_P_Q];
+      end
     end
   end
 
@@ -203,26 +216,26 @@ module kg_fe_notch_section
   assign p_now_i = result_valid[OP_P_I] ? prediction_of(result[OP_P_I]) : p_i;
   assign p_now_q = result_valid[OP_P_Q] ? prediction_of(result[OP_P_Q]) : p_q;
 
+  // Keep the inexact flags with each prediction, decoded beside the result routing
+  assign inexact_now_i = result_valid[OP_P_I] ? result_inexact[OP_P_I] : inexact_i;
+  assign inexact_now_q = result_valid[OP_P_Q] ? result_inexact[OP_P_Q] : inexact_q;
+
   // Decode the pole contraction ahead of the sample, which only the first sample after
   // a core reset can meet a cycle late, when its prediction is still zero
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      a_select  <= '0;
-      leak_mask <= '0;
+      a_select <= '0;
     end else begin
       for (int choice = 0; choice < A_CHOICES; choice++) begin
         a_select[choice] <= a == NOTCH_A_W'(NOTCH_A_MIN + choice);
-      end
-      for (int position = 0; position < NOTCH_A_MAX; position++) begin
-        leak_mask[position] <= NOTCH_A_W'(position) < a;
       end
     end
   end
 
   // Round the leak down in even samples and up in odd ones, so that its error averages to
   // zero and adds no DC to xf. Rounding to nearest would stop the leak of a small prediction.
-  assign rail_i = rail(in_x.i, p_now_i, a_select, leak_mask, in_round_up, in_held);
-  assign rail_q = rail(in_x.q, p_now_q, a_select, leak_mask, in_round_up, in_held);
+  assign rail_i = rail(in_x.i, p_now_i, a_select, inexact_now_i, in_round_up, in_held);
+  assign rail_q = rail(in_x.q, p_now_q, a_select, inexact_now_q, in_round_up, in_held);
 
   // Filter the sample
   always_ff @(posedge clk) begin
