@@ -69,6 +69,11 @@ module kg_fe_notch_section
     logic                             y_sat;
   } rail_t;
 
+  typedef struct packed {
+    logic signed [NOTCH_SAMPLE_W-1:0] y;
+    logic                             saturated;
+  } output_t;
+
   localparam sum_t XF_MAX = sum_t'((1 <<< (NOTCH_XF_W - 1)) - 1);
   localparam sum_t XF_MIN = -sum_t'(1 <<< (NOTCH_XF_W - 1));
   localparam sum_t Y_MAX = sum_t'((1 <<< (NOTCH_SAMPLE_W - 1)) - 1);
@@ -121,16 +126,29 @@ module kg_fe_notch_section
   logic                            pull;
   logic                            fixed_start;
 
+  function automatic output_t saturate_y(input sum_t value);
+    output_t out;
+    out.saturated = value > Y_MAX || value < -Y_MAX;
+    if (value > Y_MAX) out.y = NOTCH_SAMPLE_W'(Y_MAX);
+    else if (value < -Y_MAX) out.y = -NOTCH_SAMPLE_W'(Y_MAX);
+    else out.y = value[NOTCH_SAMPLE_W-1:0];
+    return out;
+  endfunction
+
   function automatic rail_t rail(
       input logic signed [NOTCH_SAMPLE_W-1:0] x, input p_t p, input logic [A_CHOICES-1:0] a_shift,
       input logic [A_CHOICES-1:0] inexact, input logic round_up, input logic held);
-    sum_t  prediction;
-    sum_t  feedback;
-    sum_t  not_leak;
-    logic  floor_only;
-    sum_t  full;
-    sum_t  y_full;
-    rail_t out;
+    sum_t    prediction;
+    sum_t    feedback;
+    sum_t    not_leak;
+    logic    floor_only;
+    sum_t    full;
+    logic    high;
+    logic    low;
+    output_t leak_out;
+    output_t high_out;
+    output_t low_out;
+    rail_t   out;
     prediction = sum_t'(p);
     feedback   = '0;
     for (int choice = 0; choice < A_CHOICES; choice++) begin
@@ -143,24 +161,29 @@ module kg_fe_notch_section
     floor_only  = !round_up || (inexact & a_shift) == '0;
     not_leak    = ~feedback;
     full        = held ? prediction : sum_t'(x) + prediction + not_leak + sum_t'(floor_only);
-    out.xf_clip = full > XF_MAX || full < XF_MIN;
+    high        = full > XF_MAX;
+    low         = full < XF_MIN;
+    out.xf_clip = high || low;
+    out.xf      = high ? NOTCH_XF_W'(XF_MAX) : low ? NOTCH_XF_W'(XF_MIN) : full[NOTCH_XF_W-1:0];
 
-    // Unclipped, xf - p is x - r, which skips one adder
-    if (full > XF_MAX) begin
-      out.xf = NOTCH_XF_W'(XF_MAX);
-      y_full = XF_MAX - prediction;
-    end else if (full < XF_MIN) begin
-      out.xf = NOTCH_XF_W'(XF_MIN);
-      y_full = XF_MIN - prediction;
+    // Saturate each candidate of y = xf - p beside the sum, so that the clip decision only
+    // picks one. Unclipped, xf - p is x - r, which skips one adder.
+    leak_out    = saturate_y(sum_t'(x) + not_leak + sum_t'(floor_only));
+    high_out    = saturate_y(XF_MAX - prediction);
+    low_out     = saturate_y(XF_MIN - prediction);
+    if (held) begin
+      out.y     = '0;
+      out.y_sat = 1'b0;
+    end else if (high) begin
+      out.y     = high_out.y;
+      out.y_sat = high_out.saturated;
+    end else if (low) begin
+      out.y     = low_out.y;
+      out.y_sat = low_out.saturated;
     end else begin
-      out.xf = full[NOTCH_XF_W-1:0];
-      y_full = sum_t'(x) + not_leak + sum_t'(floor_only);
+      out.y     = leak_out.y;
+      out.y_sat = leak_out.saturated;
     end
-    if (held) y_full = '0;
-    out.y_sat = y_full > Y_MAX || y_full < -Y_MAX;
-    if (y_full > Y_MAX) out.y = NOTCH_SAMPLE_W'(Y_MAX);
-    else if (y_full < -Y_MAX) out.y = -NOTCH_SAMPLE_W'(Y_MAX);
-    else out.y = y_full[NOTCH_SAMPLE_W-1:0];
     return out;
   endfunction
 
