@@ -23,17 +23,21 @@ bind kg_dma_writer kg_dma_writer_chk #(
 
 bind kg_dma_ring kg_dma_ring_chk #(
     .DEPTH  (DEPTH),
-    .LEVEL_W(LEVEL_W)
+    .LEVEL_W(LEVEL_W),
+    .INDEX_W(RING_INDEX_W)
 ) u_dma_ring_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .running   (running),
-    .push      (push),
-    .pop       (pop),
-    .head_take (head_take),
-    .head_ready(head_ready),
-    .level     (level),
-    .drop_count(status.drop_count)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .running    (running),
+    .push       (push),
+    .pop        (pop),
+    .head_take  (head_take),
+    .head_ready (head_ready),
+    .level      (level),
+    .alloc_index(alloc_index),
+    .alloc_next (alloc_next),
+    .size       (cfg.size),
+    .drop_count (status.drop_count)
 );
 
 bind kg_raw_capture kg_dma_raw_chk u_dma_raw_chk (

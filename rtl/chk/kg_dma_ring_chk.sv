@@ -2,7 +2,8 @@
 
 module kg_dma_ring_chk #(
     parameter int DEPTH   = 8,
-    parameter int LEVEL_W = 4
+    parameter int LEVEL_W = 4,
+    parameter int INDEX_W = 16
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -12,6 +13,9 @@ module kg_dma_ring_chk #(
     input logic               head_take,
     input logic               head_ready,
     input logic [LEVEL_W-1:0] level,
+    input logic [INDEX_W-1:0] alloc_index,
+    input logic [INDEX_W-1:0] alloc_next,
+    input logic [INDEX_W-1:0] size,
     input logic [       15:0] drop_count
 );
 
@@ -32,6 +36,13 @@ module kg_dma_ring_chk #(
   // Take at most every second cycle, as the head address is formed a cycle late
   a_take_spaced :
   assert property (@(posedge clk) disable iff (!rst_n) head_take |=> !head_take);
+
+  // Track the successor of the allocation index while running
+  logic [INDEX_W-1:0] alloc_expected;
+  assign alloc_expected = (alloc_index + 1'b1 == size) ? '0 : alloc_index + 1'b1;
+
+  a_alloc_next :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> alloc_next == alloc_expected);
 
   // Count drops upward while running
   a_drops_monotonic :

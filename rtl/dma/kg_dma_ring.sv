@@ -39,6 +39,8 @@ module kg_dma_ring
   logic start;
   logic [RING_INDEX_W-1:0] alloc_index;
   logic [RING_INDEX_W-1:0] alloc_next;
+  logic [RING_INDEX_W-1:0] alloc_from;
+  logic [RING_INDEX_W-1:0] alloc_step;
   logic [RING_INDEX_W-1:0] write_next;
   logic ring_full;
   logic [31:0] seq_num;
@@ -50,6 +52,7 @@ module kg_dma_ring
   logic [LEVEL_W-1:0] level;
   logic fifo_full;
   logic fifo_empty;
+  logic head_read;
   logic push;
   logic arrival_drop;
   logic head_drop;
@@ -63,7 +66,6 @@ module kg_dma_ring
   logic [AXI_ADDR_W-1:ENTRY_SHIFT] head_entry;
 
   // Compute ring occupancy
-  assign alloc_next = (alloc_index + 1'b1 == cfg.size) ? '0 : alloc_index + 1'b1;
   assign write_next = (status.write_index + 1'b1 == cfg.size) ? '0 : status.write_index + 1'b1;
   assign ring_full = (cfg.size < RING_INDEX_W'(2)) || (alloc_next == cfg.read_index);
   assign head_addr = {head_entry, ENTRY_SHIFT'(0)};
@@ -86,11 +88,34 @@ module kg_dma_ring
   assign resp_error = resp_live && resp_code[1];
   assign advance = resp_live && !resp_code[1] && !resp_writeback;
 
+  // Step the allocation index
+  always_comb begin
+    if (start) alloc_from = '0;
+    else if (running) alloc_from = alloc_next;
+    else alloc_from = alloc_index;
+  end
+  assign alloc_step = (alloc_from + 1'b1 == cfg.size) ? '0 : alloc_from + 1'b1;
+
+  // Keep the index after alloc_index in a register, so that the full check is one compare of
+  // registers. The size changes only while the ring is stopped, so the register is recomputed
+  // then and at the start, and steps with alloc_index on every take.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_next <= '0;
+    end else if (start || !running || head_take) begin
+      alloc_next <= alloc_step;
+    end
+  end
+
   // Stamp the sequence number into word 1
   always_comb begin
     stamped_entry = in_entry;
     stamped_entry[SEQ_LSB+:32] = seq_num;
   end
+
+  // Read the head whenever one is offered, so that the enable of the wide read register does not
+  // wait for the arbitration. A take needs exactly this head, and no write can reach it meanwhile.
+  assign head_read = running && !fifo_empty && !status.halted;
 
   // Entry storage
   kg_ram_1r1w #(
@@ -98,7 +123,7 @@ module kg_dma_ring
       .DEPTH(DEPTH)
   ) u_entries (
       .clk  (clk),
-      .re   (head_take),
+      .re   (head_read),
       .raddr(read_ptr),
       .rdata(take_entry),
       .we   (push),
