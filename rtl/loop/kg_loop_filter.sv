@@ -97,6 +97,10 @@ module kg_loop_filter
   logic signed [ACC_W-1:0] accel_into_freq;
   logic signed [CARR_RATE_W-1:0] aid_rate;
   logic signed [CARR_RATE_W-1:0] rate_next;
+  logic [HALF_W:0] rate_low;
+  logic aid_bypass;
+  logic signed [CARR_RATE_W-1:0] aid_bypass_rate;
+  logic [CODE_RATE_W-1:0] code_base_source;
   logic signed [ACC_W-1:0] prop_term;
   logic signed [SCALED_PART_W-1:0] pll_accel_upper_wide;
   logic signed [SCALED_PART_W-1:0] pll_accel_lower_wide;
@@ -110,8 +114,12 @@ module kg_loop_filter
       (AID_SUM_W'(aid_low_upper) <<< SPLIT_W) + AID_SUM_W'(aid_low_lower);
   assign accel_into_freq = acc_accel_next >>> ACCEL_SHIFT;
 
-  // Add the proportional path before rounding, because two truncations leave a dead band in a narrow loop
-  assign rate_next = hold ? held_rate : CARR_RATE_W'((acc_freq_next + prop_term) >>> FREQ_FRAC_W);
+  // Add the proportional path before rounding, because two truncations leave a dead band in a narrow loop.
+  // The low half of the sum is formed a step early, so only the high half and its carry remain here.
+  assign rate_next = hold ? held_rate : CARR_RATE_W'({
+    acc_freq_next[ACC_W-1:HALF_W] + prop_term[ACC_W-1:HALF_W] + HALF_W'(rate_low[HALF_W]),
+    rate_low[HALF_W-1:FREQ_FRAC_W]
+  });
 
   assign wide_shift = widen.pll;
   assign pll_accel_upper_wide = SCALED_PART_W'(pll_accel_upper);
@@ -212,11 +220,22 @@ module kg_loop_filter
       if (hold) acc_freq_next <= acc_freq;
     end
 
+    // Add the low half of the rounded rate, which a hold replaces anyway
+    if (step[9]) begin
+      rate_low <= {1'b0, freq_total_low[HALF_W-1:0]} + {1'b0, prop_term[HALF_W-1:0]};
+    end
+
+    // Choose the aiding rate of a new channel or a hold ahead of the sum
+    if (step[9]) begin
+      aid_bypass      <= init || hold;
+      aid_bypass_rate <= init ? init_carr_rate : held_rate;
+    end
+
     // Keep a copy of the new rate, or the command's rate for a new channel, for the aiding. The
     // command does not change within a beat, and the choice of it fanned out to every product bit.
     if (step[10]) begin
       carr_rate <= rate_next;
-      aid_rate  <= init ? init_carr_rate : rate_next;
+      aid_rate  <= aid_bypass ? aid_bypass_rate : rate_next;
     end
 
     // Carrier aiding in two halves, each by two parts of the gain
@@ -231,9 +250,14 @@ module kg_loop_filter
       aid <= CODE_RATE_W'(aid_sum >>> 32);
     end
 
-    // Code base of a new channel, or under host rates
+    // Code base of a new channel, or under host rates. The source is chosen a step early, because the
+    // command decode ahead of the subtract missed the clock in the full build.
+    if (step[12]) begin
+      code_base_source <= init ? init_code_rate : stream_code_rate;
+    end
+
     if (step[13]) begin
-      code_base_init <= (init ? init_code_rate : stream_code_rate) - CODE_RATE_W'(aid);
+      code_base_init <= code_base_source - CODE_RATE_W'(aid);
     end
 
     // Multiply DLL error as the divider delivers it, and add the aiding to the base
