@@ -8,6 +8,9 @@ create_clock -name clk_core -period $core_period [get_ports clk_core]
 create_clock -name ant0_clk -period $sample_period [get_ports ant0_clk]
 create_clock -name ant1_clk -period $sample_period [get_ports ant1_clk]
 
+# Keep 50 ps of every core path free, the margin that synthesis must leave for the layout
+set_clock_uncertainty -setup 50 [get_clocks clk_core]
+
 # Sample clocks reach the core only through the FIFO synchronizers
 set_clock_groups -asynchronous -group {clk_core} -group {ant0_clk} -group {ant1_clk}
 
