@@ -120,6 +120,8 @@ if (1) begin : top_sync_retry
     automatic kg_b1c_satellite sv = env.generator.satellites[satellite];
     env.read_sample(n);
     truth = env.generator.truth(satellite, 0, n + 2000 + env.antenna_offset[0]);
+    // Keep the test's own loop gains through pull-in, as the loop specification asks of host starts
+    env.write("LOOP_PULLIN", 0);
     env.start_channel(CHANNEL, 0, n + 2000, truth.chip, int'(longint'($floor(truth.chip_fraction * 4294967296.0))),
                       (truth.secondary_index + secondary_shift) % SECONDARY_LEN,
                       int'(truth.doppler_hz * 4294967296.0 / real'(SAMPLE_RATE_HZ)), sv.data_w, sv.data_p, sv.pilot_w,
