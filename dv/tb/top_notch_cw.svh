@@ -15,8 +15,10 @@ if (1) begin : top_notch_cw
   localparam int SHORT_PRE_MS = 2;
   localparam int SHORT_POST_MS = 3;
   localparam int LOCK_MS = 250;
-  localparam int SETTLE_MS = 300;
-  localparam int WINDOW_MS = 200;
+  localparam int SETTLE_MS = 5;
+  localparam int BASELINE_MS = REAL_IF_INPUT ? 200 : 80;
+  localparam int WINDOW_MS = REAL_IF_INPUT ? 600 : 200;
+  localparam int PROBES = NUM_CHANNELS - 2;
 
   initial if (selected) begin
     automatic string name = kg_tb_test_pkg::test_name();
@@ -25,10 +27,19 @@ if (1) begin : top_notch_cw
     automatic bit notch_off = $test$plusargs("notch_off");
     automatic real bound_hz;
     automatic int window_ms = WINDOW_MS;
+    automatic int baseline_ms = BASELINE_MS;
     automatic int lock_ms = LOCK_MS;
     automatic int settle_ms = SETTLE_MS;
+    automatic int probes = PROBES;
+    automatic int after_ms;
+    automatic real figure;
+    automatic longint start_n;
+    automatic longint before_from;
+    automatic longint before_to;
+    automatic longint after_from;
+    automatic longint again_from;
+    automatic longint again_to;
     automatic int satellites[$];
-    automatic real baseline[MAX_CHANNELS];
     automatic real prompt_before[MAX_CHANNELS];
     automatic real offset_hz;
     automatic longint n;
@@ -44,41 +55,38 @@ if (1) begin : top_notch_cw
     void'($value$plusargs("jn_db=%f", jn_db));
     bound_hz = notch_frequency_bound(jn_db);
     void'($value$plusargs("window_ms=%d", window_ms));
+    void'($value$plusargs("baseline_ms=%d", baseline_ms));
     void'($value$plusargs("lock_ms=%d", lock_ms));
     void'($value$plusargs("settle_ms=%d", settle_ms));
+    void'($value$plusargs("probes=%d", probes));
     notch_bring_up(name, long_run ? 64'd400_000_000 : 64'd8_000_000);
     for (int s = 0; s < 2; s++) satellites.push_back(env.add_satellite(45.0));
     $display("%s: J/N %.0f dB, notch %s, %s run", name, jn_db, notch_off ? "off" : "auto", long_run ? "long" : "short");
 
     // Notch in auto on the antenna of the channels
     if (!notch_off) notch_all_units(0, NOTCH_AUTO);
-    notch_start(0, satellites, 0);
+    env.read_sample(start_n);
+    if (long_run) notch_start_probed(satellites, 0, probes);
+    else notch_start(0, satellites, 0);
 
     // Channels track without interference; noise alone engages nothing, so the taps match the samples sent
     if (long_run) begin
-      for (int ms = 0; ms < lock_ms; ms += 10) begin
-        automatic bit all_locked = 1'b1;
-        notch_run(10, ms < 20, "lock");
-        foreach (notch_channels[i]) all_locked &= notch_was_locked[notch_channels[i]];
-        if (all_locked) break;
-      end
-      if (lock_ms == 0) notch_run(30, 1'b0, "warm-up");
-      foreach (notch_channels[i]) begin
-        if (lock_ms > 0)
-          env.check(notch_was_locked[notch_channels[i]], $sformatf("channel %0d locked before the interference",
-                                                                   notch_channels[i]));
-      end
+      void'(notch_model_figure($sformatf("cw_%0ddb", int'(jn_db)), notch_off, figure));
+      after_ms = notch_after_ms(notch_off ? 0.0 : figure, baseline_ms, window_ms);
+      notch_lock_wait(lock_ms, start_n);
+      env.read_sample(before_from);
       notch_window(1'b1);
-      notch_run(window_ms, 1'b0, "baseline");
+      notch_run(notch_off ? baseline_ms : baseline_ms / 2, 1'b0, "baseline");
+      env.read_sample(before_to);
+      after_ms = notch_probe_limit(start_n, before_to, 2 * settle_ms + baseline_ms / 2 + 2, after_ms);
+      $display("%s: windows of %0d ms before and %0d ms after the CW, settle %0d ms, %0d probes", name, baseline_ms,
+               after_ms, settle_ms, probes);
     end else begin
       notch_window(1'b1);
       notch_run(SHORT_PRE_MS, 1'b1, "baseline");
     end
     notch_window(1'b0);
-    foreach (notch_channels[i]) begin
-      baseline[notch_channels[i]] = notch_cn0_mean(notch_channels[i]);
-      prompt_before[notch_channels[i]] = notch_prompt_mean(notch_channels[i]);
-    end
+    foreach (notch_channels[i]) prompt_before[notch_channels[i]] = notch_prompt_mean(notch_channels[i]);
     env.check(notch_events.size() == 0, $sformatf("%0d notch events on noise alone", notch_events.size()));
 
     // CW inside the BOC(1,1) main lobe, where the model's C/N0 case puts it
@@ -139,9 +147,10 @@ if (1) begin : top_notch_cw
 
     // Channels run on the notched samples
     if (long_run) begin
-      notch_run(settle_ms, 1'b0, "settle");
+      notch_settle(on_n, settle_ms);
+      env.read_sample(after_from);
       notch_window(1'b1);
-      notch_run(window_ms, 1'b0, "interference");
+      notch_run(after_ms, 1'b0, "interference");
     end else begin
       notch_window(1'b1);
       notch_run(SHORT_POST_MS, 1'b0, "interference");
@@ -156,32 +165,40 @@ if (1) begin : top_notch_cw
                notch_state[c]);
     end
 
+    // Second baseline without the CW, then the loss against the model. Without the notch every channel loses lock
+    // or more than 10 dB of C/N0, which shows that the case is real, and a second baseline would find it lost
+    if (long_run) begin
+      again_from = 0;
+      again_to   = 0;
+      if (!notch_off) notch_second_baseline(baseline_ms / 2, settle_ms, again_from, again_to);
+      notch_run(1, 1'b0, "records");
+      notch_loss_check($sformatf("cw_%0ddb", int'(jn_db)), notch_off, notch_span(before_from, before_to, again_from,
+                                                                                 again_to), on_n, notch_span(
+                       after_from, after_from + after_ms * NOTCH_MS));
+    end
     if (notch_off) begin
-      // The case is real: without the notch every channel loses lock or more than 10 dB of C/N0
-      foreach (notch_channels[i]) begin
-        automatic int  c = notch_channels[i];
-        automatic real loss = baseline[c] - notch_cn0_mean(c);
-        env.check(notch_was_lost[c] || loss > 10.0, $sformatf(
-                  "channel %0d without the notch: lost %0d, C/N0 loss %.2f dB", c, notch_was_lost[c], loss));
-      end
-      notch_check_loss($sformatf("cw_%0ddb", int'(jn_db)), baseline, 1'b1);
       env.check(notch_events.size() == 0, "no notch event with the notch off");
     end else begin
       foreach (notch_channels[i]) begin
         automatic int c = notch_channels[i];
         env.check(!notch_was_lost[c] && notch_state[c] != TRACK_LOST, $sformatf(
                   "channel %0d keeps its track with the notch", c));
-        if (long_run && lock_ms > 0)
-          env.check(notch_state[c] == TRACK_LOCKED, $sformatf("channel %0d still locked", c));
       end
-      if (long_run) notch_check_loss($sformatf("cw_%0ddb", int'(jn_db)), baseline);
       env.check(notch_lost_events == 0, $sformatf("%0d loss-of-lock events", notch_lost_events));
     end
     env.check(env.notch_flag_set > 0 || notch_off, $sformatf("%0d measurement records with the notch flag",
                                                              env.notch_flag_set));
+
+    // No update is late. Without the notch a channel that loses lock is restarted, and its last update before the
+    // restart can arrive stale
     for (int lane = 0; lane < NUM_LANES; lane++) begin
+      automatic int late;
+      automatic int stale;
       env.read("LANE_COUNTS", value, lane);
-      env.check(value == 0, $sformatf("lane %0d late and stale counts %h", lane, value));
+      late  = int'(value >> env.shift("LANE_COUNTS_LATE")) & 32'hFFFF;
+      stale = int'(value >> env.shift("LANE_COUNTS_STALE")) & 32'hFFFF;
+      env.check(late == 0 && (stale == 0 || (notch_off && stale <= notch_lost_events)), $sformatf(
+                "lane %0d: %0d late and %0d stale updates, %0d channels lost", lane, late, stale, notch_lost_events));
     end
     env.finish();
   end

@@ -5,8 +5,10 @@ if (1) begin : top_notch_two
 
   localparam int SHORT_MS = 3;
   localparam int LOCK_MS = 250;
-  localparam int SETTLE_MS = 300;
-  localparam int WINDOW_MS = 200;
+  localparam int SETTLE_MS = 5;
+  localparam int BASELINE_MS = REAL_IF_INPUT ? 200 : 80;
+  localparam int WINDOW_MS = REAL_IF_INPUT ? 600 : 200;
+  localparam int PROBES = NUM_CHANNELS - 2;
 
   initial if (selected) begin
     automatic bit long_run = kg_tb_test_pkg::picked("top_notch_two_long");
@@ -16,7 +18,19 @@ if (1) begin : top_notch_two
     automatic int satellites[$];
     automatic real offsets[2];
     automatic real frequency[2];
-    automatic real baseline[MAX_CHANNELS];
+    automatic string case_name = REAL_IF_INPUT ? "two_cw_dc" : "two_cw";
+    automatic int baseline_ms = BASELINE_MS;
+    automatic int window_ms = WINDOW_MS;
+    automatic int settle_ms = SETTLE_MS;
+    automatic int probes = PROBES;
+    automatic int after_ms;
+    automatic real figure;
+    automatic longint start_n;
+    automatic longint before_from;
+    automatic longint before_to;
+    automatic longint after_from;
+    automatic longint again_from;
+    automatic longint again_to;
     automatic int engage[2];
     automatic int nearest[2];
     automatic longint n;
@@ -35,18 +49,27 @@ if (1) begin : top_notch_two
       env.write("FE_CTRL", value, 0);
       $display("[%0d] ADC offset 0.3 level, DC removal on", env.cycle);
     end
+    void'($value$plusargs("baseline_ms=%d", baseline_ms));
+    void'($value$plusargs("window_ms=%d", window_ms));
+    void'($value$plusargs("settle_ms=%d", settle_ms));
+    void'($value$plusargs("probes=%d", probes));
     notch_all_units(0, NOTCH_AUTO);
-    notch_start(0, satellites, 0);
+    env.read_sample(start_n);
     if (long_run) begin
-      for (int ms = 0; ms < LOCK_MS; ms += 10) notch_run(10, 1'b0, "lock");
-      notch_window(1'b1);
-      notch_run(WINDOW_MS, 1'b0, "baseline");
+      notch_start_probed(satellites, 0, probes);
+      void'(notch_model_figure(case_name, 1'b0, figure));
+      after_ms = notch_after_ms(figure, baseline_ms, window_ms);
+      notch_lock_wait(LOCK_MS, start_n);
+      env.read_sample(before_from);
+      notch_run(baseline_ms / 2, 1'b0, "baseline");
+      env.read_sample(before_to);
+      after_ms = notch_probe_limit(start_n, before_to, 2 * settle_ms + baseline_ms / 2 + 2, after_ms);
+      $display("%s: windows of %0d ms before and %0d ms after the interference, settle %0d ms, %0d probes",
+               kg_tb_test_pkg::test_name(), baseline_ms, after_ms, settle_ms, probes);
     end else begin
-      notch_window(1'b1);
+      notch_start(0, satellites, 0);
       notch_run(2, !REAL_IF_INPUT, "baseline");
     end
-    notch_window(1'b0);
-    foreach (notch_channels[i]) baseline[notch_channels[i]] = notch_cn0_mean(notch_channels[i]);
     env.check(notch_events.size() == 0, $sformatf("%0d notch events before the interferers", notch_events.size()));
 
     // Two CWs on either side of the centre, as in the model's C/N0 case
@@ -80,15 +103,21 @@ if (1) begin : top_notch_two
     end
 
     if (long_run) begin
-      notch_run(SETTLE_MS, 1'b0, "settle");
-      notch_window(1'b1);
-      notch_run(WINDOW_MS, 1'b0, "interference");
-      notch_window(1'b0);
-      notch_check_loss(REAL_IF_INPUT ? "two_cw_dc" : "two_cw", baseline);
+      notch_settle(on_n, settle_ms);
+      env.read_sample(after_from);
+      notch_run(after_ms, 1'b0, "interference");
     end else begin
       notch_run(SHORT_MS, 1'b0, "interference");
     end
     env.check(notch_count(0, 0, 1'b0) == 0 && notch_count(0, 1, 1'b0) == 0, "both units stay engaged");
+
+    // Second baseline without the interference, then the loss against the model
+    if (long_run) begin
+      notch_second_baseline(baseline_ms / 2, settle_ms, again_from, again_to);
+      notch_run(1, 1'b0, "records");
+      notch_loss_check(case_name, 1'b0, notch_span(before_from, before_to, again_from, again_to), on_n, notch_span(
+                       after_from, after_from + after_ms * NOTCH_MS));
+    end
     foreach (notch_channels[i]) begin
       env.check(!notch_was_lost[notch_channels[i]], $sformatf("channel %0d keeps its track", notch_channels[i]));
     end
