@@ -8,7 +8,7 @@ Each row below gives the failing case, its severity, the fix or the reason for n
 that covers it. Tests are named as registered for ``make`` (``make test-NAME``), and a test marked
 known issue is registered with a failure that is not yet fixed. The rows from R3-1 on are limits that
 were found while the units were built and that the specification records. The rows DR-N1 to DR-N8
-come from a review of the plan's adaptive notch filters made in the same way, and R4-1 and R4-2 were
+come from a review of the plan's adaptive notch filters made in the same way, and R4-1 to R4-4 were
 found while the notch was built.
 
 .. list-table::
@@ -218,8 +218,8 @@ found while the notch was built.
      - The lite DC removal comes before the mix. The lite build has four sections in two pairs, the
        second of each pair at -conj(z0) of the first, so a pair removes one real interferer and its
        image.
-     - ``top_notch_two`` (lite, two real CWs and an ADC offset, a known issue in lite, where the
-       second pair settles near the carrier), ``fe_dc_blank`` (the offset removed as DC),
+     - ``top_notch_two`` (lite, two real CWs and an ADC offset), ``fe_dc_blank`` (the offset removed
+       as DC),
        ``fe_notch_modes`` (the pair's zeros)
    * - DR-N2
      - Survey, a = 6, J/N 40 dB, 1 us blanks at 3 kHz: fed zeros, the AR state decays to 0.53 of its
@@ -289,3 +289,23 @@ found while the notch was built.
      - minor
      - While the first unit does not notch, a second unit in auto acts as in mode off.
      - ``fe_notch_engage``
+   * - R4-3
+     - With the leak ``p >>> a`` and the update ``D`` both rounded down, a survey zero settles about
+       0.55 kHz below a CW (0.86 kHz at J/N 30 dB against a bound of 0.77 kHz), and a notching lite
+       pair leaves a DC of a quarter level, on which the second pair engages near the carrier instead
+       of on a second CW. Rounding the leak to nearest instead stops it for small ``p``, and the zero
+       then wanders in noise alone until it engages.
+     - serious
+     - ``D`` is rounded to nearest. The leak is rounded down in even samples and up in odd ones (the
+       other way in a lite pair's second section), so its error averages to zero at DC and at fs/2.
+     - ``top_notch_cw_30`` and ``top_notch_cw`` (zero frequency), ``top_notch_two`` (each pair on its
+       own CW), ``fe_notch_bypass`` (no engage on noise), every ``fe_notch_*`` test (the rounding
+       against the model)
+   * - R4-4
+     - With an unbiased update a zero reaches the unit circle, where the bound refuses every later
+       update, so it stays put while a swept CW moves away (18.5 dB more output at 500 kHz/ms).
+     - serious
+     - A refused update pulls each rail of the zero in by ``z0 >>> 12``, and the lite pair's first
+       section keeps its zero if the pulled-in real part would fall below 0.5.
+     - ``top_notch_sweep``, ``fe_notch_bound`` (pulled-in zeros against the model), the proofs
+       ``kg_fe_notch_section_bound`` and ``_half_plane``

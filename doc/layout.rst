@@ -200,11 +200,12 @@ Results
 With the notch filters
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr PNR_CORES=3`` was called on commit 28e0148, the design RTL with the notch filters, the
-loop engine's pull-in schedule and the retimed loop and measurement paths. Later commits change the
-RTL only in whitespace and in a cover property of a bound checker. It started from an empty build
-folder on a machine shared with a full synthesis, a long simulation and continuous integration, took
-35.2 minutes and passed every step.
+``make pnr PNR_CORES=3`` was called on commit 663ce6f, the design RTL with the notch filters, the
+loop engine's pull-in schedule and the paths retimed for the clock (the notch section's leak and
+output, the loop filter's FLL products, rate and code base, and the DMA ring's allocation index).
+Later commits change only tests and documents. It started from an empty build folder on a machine
+shared with a full synthesis, continuous integration and long simulations (load 12 to 18), took
+about 40 minutes and passed every step.
 
 .. list-table::
    :header-rows: 1
@@ -213,32 +214,36 @@ folder on a machine shared with a full synthesis, a long simulation and continuo
    * - Figure
      - Result
    * - Cells after synthesis
-     - 478,576, of which 116,924 are registers, 148,581 um\ :sup:`2`
+     - 479,664, of which 117,123 are registers, 148,806 um\ :sup:`2`
    * - Worst slack after synthesis (slow corner, ideal clock)
-     - -131.1 ps on 8 endpoints, from the loop engine's beat phase through the operand choice of the
-       divider's numerator and denominator (``divide_num``, ``divide_den``), a path that the design
-       has had since its first release and that the full synthesis of ``make synth`` meets (the
-       loop engine's worst path there is +91.7 ps). Synthesis's own layout estimate calls the clock
-       met with 26 ps to spare, and the layout closes it
+     - +36.9 ps, in the channel manager's handoff arithmetic (``advance_pp_ll``), with no failing
+       endpoint. Synthesis's own layout estimate meets the clock with 3 ps to spare. The
+       constraints of this build hold no clock uncertainty, unlike those of ``make synth``
    * - Synthesis time
-     - 63 s wall (128 s of processor time), 1.8 GB
+     - 83 s wall (78 s of processor time), 1.8 GB
    * - Layout time and memory
-     - 927 s wall for the flow (14.4 minutes in its steps, of which clock tree 165 s and detailed
-       routing 139 s), 6.3 GB at most
+     - 894 s wall for the flow (13.7 minutes in its steps), 6.6 GB at most
    * - Setup slack, routed, extracted wires
-     - 378.9 ps at the slow corner and 1,239.5 ps at the fast corner, no failing endpoint
+     - 376.3 ps at the slow corner and 1,170.4 ps at the fast corner, no failing endpoint
    * - Hold slack, routed, extracted wires
-     - 39.8 ps at the slow corner and 15.0 ps at the fast corner, no failing endpoint
+     - 44.5 ps at the slow corner and 14.4 ps at the fast corner, no failing endpoint
    * - Routing
-     - 531,193 signal nets, none without wires, no DRC violation reported by the router
+     - 544,180 signal nets, none without wires, no DRC violation reported by the router
    * - Port delays
      - all 376 port bits have both a minimum and a maximum delay
    * - Equivalence of the routed netlist
-     - all eleven jobs equivalent (exit 0) in 1,085 s wall, the slowest ``kg_chan_mgr`` (737 s),
-       ``kg_acq_engine`` (575 s) and ``kg_sample_front`` with the notch (366 s)
+     - all eleven jobs equivalent (exit 0) in 1,355 s wall, the slowest ``kg_chan_mgr`` (1,032 s),
+       ``kg_acq_engine`` (736 s) and ``kg_sample_front`` with the notch (617 s)
    * - Gate-level run
-     - ``top_smoke`` passed on the synthesized netlist from unknown values (32 s wall), and the
+     - ``top_smoke`` passed on the synthesized netlist from unknown values (48 s wall), and the
        output checker found every control output known on all 14,655 core cycles after reset
+
+An earlier call on commit d2a8d8b, before the loop filter's rate and code base and the DMA ring were
+retimed, also passed
+every step (synthesis +97.4 ps, setup +487.7 and +1,259.4 ps, hold +44.4 and +14.4 ps, 529,628
+nets, eleven proof jobs equivalent, the gate-level run passed). The call on commit 28e0148, before the
+section's rounding, passed with setup +378.9 and +1,239.5 ps and hold +39.8 and +15.0 ps, but its
+synthesis missed the clock by 131.1 ps on the loop engine's divider operands, which the layout closed.
 
 Release 1.0
 ~~~~~~~~~~~

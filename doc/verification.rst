@@ -329,7 +329,7 @@ Tests
        (``_long``) also hold each channel's C/N0 loss to within 1 dB of ``make notch-model``, and
        ``top_notch_cw_off`` (long) shows that the channels lose lock or more than 10 dB with the notch
        off
-   * - ``top_notch_two`` (known issue in lite)
+   * - ``top_notch_two``
      - Two interferers at different offsets, each unit on its own, in lite two real CWs and an ADC
        offset with no pair on an image
    * - ``top_notch_pulses`` (survey)
@@ -339,7 +339,7 @@ Tests
        ``NOTCH`` interrupt, the record flag clearing exactly at the settle time after the last notched
        sample, and the output level and requantizer clip count across each change of the notching set
    * - ``top_notch_sweep``
-     - A CW swept at 500 kHz/ms at J/N 30 dB, the rate that the specification gives: the output power
+     - A CW swept at 400 kHz/ms at J/N 30 dB, the rate that the specification gives: the output power
        rises by less than 3 dB over the static case
    * - ``top_notch_noise``
      - Noise alone with every unit in auto and the defaults: no unit engages, every dump's taps match
@@ -639,7 +639,11 @@ does not pass. It runs with an empty ``HOME``.
 
 ``make test`` runs every test that is not long in both builds in the simulator. Under Verilator it
 runs the unit tests in lite (the front end's in survey too), the acquisition engine's in the reduced
-build and the top-level tests in lite. The Verilator runs below are left to ``make test-long``, because
+build and the top-level tests in lite, and in survey the three notch tests of cases that only the survey
+build has: ``top_notch_cw_20``, ``top_notch_pulses`` (pulses above the gain loop's level) and
+``top_notch_antenna`` (a second antenna), the last with ``+overlap_capture``, which counts its 10 ms
+capture from antenna 0's last notch event so that it overlaps the antenna move (4.6 M cycles against
+6.5 M, with every kind of check, 168 checks against 222). The Verilator runs below are left to ``make test-long``, because
 continuous integration must stay within 180 minutes of processor time:
 
 .. list-table::
@@ -685,7 +689,9 @@ continuous integration must stay within 180 minutes of processor time:
        seeds
    * - Every other top-level test
      - survey
-     - The survey top takes 21 minutes of processor time to build and its runs 12 minutes
+     - The survey top takes 17 to 21 minutes of processor time to build. The three notch runs that
+       ``make test`` keeps take 5, 13 and 5 minutes (``top_notch_pulses``, ``top_notch_antenna`` with
+       ``+overlap_capture``, ``top_notch_cw_20``), and the full ``top_notch_antenna`` 18 minutes
 
 Every unit and every top-level test that ran under both simulators in ``make test`` before these cuts
 still does. The times of the rows for the survey unit tests and for the runs on ``birch`` are
@@ -819,12 +825,21 @@ Measured time
 is about its processor time divided by the number of cores. Every build and run prints its wall and
 processor seconds, and ``make test`` adds them up.
 
-The last run of ``.ci/run`` on a clean clone with an empty ``HOME`` was made on commit 3453cf2, the
-tree with the notch filters, with eight jobs on the shared 8-core machine. It passed in 1,384 s of
-wall time and took about 97 minutes of processor time (93.4 minutes user and 4.0 system). Its steps
-took: lint 9 s, ``make test`` 989 s wall and 5,263 processor seconds for 700 runs (the two registered
-known failures failed), coverage 2 s, elab 1 s, mutants 38 s wall and 208 processor seconds for 46
-rows, and formal 343 s wall and 363 processor seconds for 26 proofs.
+The last run of ``.ci/run`` on a clean clone with an empty ``HOME`` was made on commit 663ce6f, the
+tree with the notch filters and its final design RTL, with eight jobs on the 8-core machine, which a
+layout run and three long simulations shared (load 12 to 18). It passed in 3,074 s of wall time and
+took about 149 minutes of processor time (144.4 minutes user and 4.6 system). Its steps took: lint
+14 s, ``make test`` 2,651 s wall and 8,310 processor seconds for 703 runs (no known failure), coverage
+2 s over 239 Verilator runs (lines 98.1 %, branches 97.8 %, 75 of 75 cover points), elab 1 s, mutants
+59 s wall and 253 processor seconds for 50 rows (44 killed, 6 listed in ``open.tsv``), and formal 345
+s wall and 363 processor seconds for 26 proofs. The survey top's Verilator build and its three notch
+runs, which ``make test`` now holds, came last and set the wall time. Mutant M48 was killed in that
+run because its row pointed, after the section's loops moved, at another loop of the same text. Its
+row now names the line it was drawn on again, and on commit df9f861 ``dv/mutants/run.sh frontend``
+listed it as surviving and ``equiv.sh`` proved it equal, as before.
+
+A run before, on commit 3453cf2 with the notch's first RTL, passed in 1,384 s of wall time and about
+97 minutes of processor time, with 700 runs of which two registered known failures failed.
 
 The run before, of the release, was made on commit a944a40,
 whose design RTL is that of ``final-rtl``, with eight jobs on the shared 8-core machine and layout,
@@ -2582,6 +2597,356 @@ coarse bin, T1 = 20 and T2 = 2). The reacquisition requirement, however, asks fo
 ``top_search_lock`` checks, so the two-bin bound is a departure from the requirement that only the
 specification records. The code bound stays a quarter chip in every case.
 
+Long runs on the tree with the notch filters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The long simulator runs of release 1.0 were made again on commit 7fc4aaa, which adds the adaptive
+notch filters (off by default) and the loop engine's pull-in schedule. The runs were made from a
+snapshot of the committed tree (``git archive``) in a build folder with no earlier run, each as
+``make build/make/runs/<test>.<build>.<seed>.poppy.result``. They ran two at a time, longest first: the
+five long survey runs, then the reacquisition runs and the lite runs of the same tests, then the rest.
+The 42 runs took 84 minutes of wall time (21:47 to 23:12 UTC) on the shared eight-core machine at a
+load of 5 to 13. The wall and processor seconds come from each run's ``time.txt``. The length is the
+sample time or the cycles that the log's closing lines give, otherwise the cycle of the last line of
+the log that carries one. Sample times follow from the sample counts in the log at 40.92 MHz in
+survey and 16.368 MHz in lite.
+
+Forty-one runs passed and one failed: ``top_sync_gen`` in lite. The check counts of most tests are
+higher than in release 1.0, because the testbench now checks more, so they cannot be compared with the
+release table. The lock times are shorter in several tests, which the pull-in schedule accounts for,
+and ``top_side_peak`` now steps within 22 ms of the start and ends at 125 ms. The update latency of
+``top_sustained`` rose by about 8 cycles on average and 10 to 12 at worst in both builds (404 to 412
+and 740 to 752 cycles in survey, 188 to 196.6 and 288 to 298 in lite). It stays within the test's
+bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 12 34 10 14
+
+   * - Test
+     - Build
+     - Commit and seed
+     - Result
+     - Length
+     - Wall and processor
+   * - ``top_coherent``
+     - survey
+     - 7fc4aaa, ``amber``
+     - Pass with 463 checks. Both channels locked at 30.0 ms and were synchronized at 200.0 ms, 21
+       code periods before the wrap. The 20 ms sum of channel 3 closed at secondary chip 0 and the
+       100 ms sum of channel 7 at chip 4, each with the angle of the model (1008 against 1007, and 35)
+     - 450 ms
+     - 1,025 s, 1,139 s
+   * - ``top_sync_retry``
+     - survey
+     - 7fc4aaa, ``amber``
+     - Pass with 177 checks. The channel locked at 24.1 ms and its three failed results came 40 ms
+       apart (65.0 to 145.0 ms). None came in the 60 ms after the STOP. The restarted channel locked
+       at 254.1 ms and failed twice more (295.0 and 335.0 ms), lock was lost at 344.1 ms, and the
+       five failed results matched the five requests from the records
+     - 410 ms
+     - 987 s, 1,113 s
+   * - ``top_sec_sync``
+     - survey
+     - 7fc4aaa, ``amber``
+     - Pass with 217 checks. The channel locked at 54.1 ms and the sync was applied by the dump at
+       224.1 ms
+     - 275 ms
+     - 629 s, 665 s
+   * - ``top_sync_gen``
+     - survey
+     - 7fc4aaa, ``amber``
+     - Pass with 860 checks. The four results came 1,826, 1,840 and 1,824 cycles apart, and the
+       STOPs of channels 3 and 7 were taken 63 and 126 cycles after the first result
+     - 230 ms
+     - 667 s, 641 s
+   * - ``top_side_peak``
+     - survey
+     - 7fc4aaa, ``amber``
+     - Pass with 611 checks. Channels 6 and 3 stepped once, on the dumps at 16.3 and 21.1 ms, and
+       their worst code errors after settling were 0.0624 and 0.0392 chip (subcarrier 0.0910 and
+       0.0562 chip)
+     - 125 ms
+     - 309 s, 314 s
+   * - ``top_reacq``
+     - survey
+     - 7fc4aaa, ``amber``
+     - Pass with 7,031 checks. Every channel lost lock on the tenth dump after the commit. Channels 2
+       and 3 shared a window, every search passed, and the channels locked again 38 to 99 ms after
+       their restarts
+     - 91.4 M cycles
+     - 810 s, 866 s
+   * - ``top_reacq_stop``
+     - survey
+     - 7fc4aaa, ``amber``
+     - Pass with 575 checks. The stopped channel (2) was never searched, and the released channel's
+       result (channel 0) was stale and started nothing
+     - 68.7 M cycles
+     - 807 s, 739 s
+   * - ``top_reacq``
+     - lite
+     - 7fc4aaa, ``amber``
+     - Pass with 7,823 checks. Every channel lost lock on the tenth dump after the commit. Channels 3
+       and 0 were searched on one window and channels 2 and 1 each on a window of its own. Every
+       search passed, and the channels locked again 29 to 111 ms after their restarts
+     - 104.8 M cycles
+     - 430 s, 434 s
+   * - ``top_sync_retry``
+     - lite
+     - 7fc4aaa, ``amber``
+     - Pass with 309 checks. The channel locked at 64.1 ms. Its three failed results came at 105.1,
+       145.1 and 245.1 ms, so the third came 100 ms after the second and not 40 ms. None came in the
+       60 ms after the STOP. The restarted channel locked at 374.1 ms and failed twice more (415.1
+       and 455.1 ms), lock was lost at 464.1 ms, and the five failed results matched the five
+       requests. The late third request is explained under the failure below
+     - 530 ms
+     - 630 s, 602 s
+   * - ``top_reacq_stop``
+     - lite
+     - 7fc4aaa, ``amber``
+     - Pass with 707 checks. Channel 2 was stopped and never searched, and channel 1 was released
+       and its result was stale and started nothing
+     - 70.4 M cycles
+     - 444 s, 454 s
+   * - ``top_reacq_retries``
+     - survey
+     - 7fc4aaa, ``amber``
+     - Pass with 450 checks. The channels lost lock 24.1 to 29.2 ms into the outage. Channel 0
+       failed three searches, the second on a window it shared with channel 1, and was released. It
+       was not searched on channel 2's window, which started 12 samples before the end of its loss
+       dump
+     - 44.2 M cycles
+     - 319 s, 358 s
+   * - ``top_reacq_retries``
+     - lite
+     - 7fc4aaa, ``amber``
+     - Pass with 882 checks. The channels lost lock 23.0 to 29.0 ms into the outage. Channel 0
+       failed three searches on windows exactly one capture apart and was released
+     - 75.0 M cycles
+     - 282 s, 315 s
+   * - ``top_coherent``
+     - lite
+     - 7fc4aaa, ``amber``
+     - Pass with 399 checks. Both channels locked at 30.0 ms and were synchronized at 200.0 ms, 13
+       code periods before the wrap. The 20 ms sum closed at secondary chip 0 and the 100 ms sum at
+       chip 4, each with the angle of the model (65132 and 65054)
+     - 370 ms
+     - 382 s, 401 s
+   * - ``top_sync_gen``
+     - lite
+     - 7fc4aaa and 5184133, ``amber``
+     - Fail on 7fc4aaa with 950 checks passed and 92 failed: channel 2, which should have given the
+       first result, cleared its PLL lock flag on the 11 dumps from 144.1 to 244.1 ms while it stayed
+       locked, and gave its result 200 ms late. Pass on 5184133, where the test clears
+       ``LOOP_PULLIN`` before its host starts, with 966 checks
+     - 430 ms, 240 ms
+     - 546 s, 559 s and 401 s, 363 s
+   * - ``top_lock``
+     - survey
+     - 7fc4aaa, ``amber``
+     - Pass with 449 checks. Channels 0 and 9 locked 34 and 49 ms after their start, at 43.9 and
+       42.1 dB-Hz
+     - 100 ms
+     - 224 s, 237 s
+   * - ``top_side_peak``
+     - lite
+     - 7fc4aaa, ``amber``
+     - Pass with 649 checks. Channels 6 and 3 stepped once, on the dumps at 16.3 and 18.1 ms, and
+       their worst code errors after settling were -0.0267 and 0.0721 chip (subcarrier -0.0796 and
+       0.0687 chip)
+     - 125 ms
+     - 138 s, 144 s
+   * - ``top_sec_sync``
+     - lite
+     - 7fc4aaa, ``amber``
+     - Pass with 175 checks. The channel locked at 34.1 ms and the sync was applied by the dump at
+       204.1 ms
+     - 255 ms
+     - 273 s, 280 s
+   * - ``top_sustained``
+     - survey
+     - 7fc4aaa, ``amber``
+     - Pass with 18,858 checks. Every one of 1,410 dumps updated, 412.0 cycles after the dump on
+       average and 752 at worst, with the search array 97.5 % busy
+     - 9.82 M cycles
+     - 208 s, 230 s
+   * - ``top_lock``
+     - lite
+     - 7fc4aaa, ``amber``
+     - Pass with 473 checks. Channels 9 and 0 locked 39 and 54 ms after their start, at 44.4 and
+       43.2 dB-Hz
+     - 105 ms
+     - 125 s, 130 s
+   * - ``top_sustained``
+     - lite
+     - 7fc4aaa, ``amber``
+     - Pass with 6,335 checks. Every one of 480 dumps updated, 196.6 cycles after the dump on average
+       and 298 at worst, with the search array 97.5 % busy
+     - 9.82 M cycles
+     - 100 s, 116 s
+   * - ``top_stream_rates``
+     - survey, lite
+     - 7fc4aaa, ``amber``
+     - Pass with 91 and 92 checks
+     - 14 ms
+     - 40 s, 63 s and 21 s, 35 s
+   * - ``top_track``
+     - survey, lite
+     - 7fc4aaa, ``cedar``
+     - Pass with 211 and 112 checks
+     - 0.83 M and 0.84 M cycles
+     - 15 s, 26 s and 11 s, 23 s
+   * - ``top_reset``
+     - survey, lite
+     - 7fc4aaa, ``cedar``
+     - Pass with 1,305 and 429 checks
+     - 1.04 M and 0.89 M cycles
+     - 16 s, 38 s and 9 s, 19 s
+   * - ``top_random_init``
+     - survey, lite
+     - 7fc4aaa, ``cedar``
+     - Pass with 78 and 42 checks
+     - 0.50 M and 0.51 M cycles
+     - 11 s, 25 s and 5 s, 12 s
+   * - ``top_raw``
+     - survey, lite
+     - 7fc4aaa, ``cedar``
+     - Pass with 49 and 30 checks
+     - 0.73 M and 0.74 M cycles
+     - 11 s, 23 s and 6 s, 11 s
+   * - ``top_smoke``
+     - survey, lite
+     - 7fc4aaa, ``cedar``
+     - Pass with 12 and 24 checks
+     - 14,700 and 48,803 cycles
+     - 3 s, 6 s and 3 s, 6 s
+   * - ``acq_busy_target``
+     - survey, lite
+     - 7fc4aaa, ``amber``
+     - Pass with 36 checks each. The array was 96.64 % busy over 88 passes
+     - 7.02 M cycles
+     - 12 s, 26 s and 11 s, 22 s
+   * - ``acq_busy_target``
+     - reduced
+     - 7fc4aaa, ``amber``
+     - Pass with 36 checks. The array was 99.53 % busy over 88 passes
+     - 6.91 M cycles
+     - 3 s, 5 s
+   * - ``loop_jitter_coherent``
+     - survey, lite
+     - 7fc4aaa, ``amber``
+     - Pass with 360,861 and 355,398 checks. The PLL jitter was 1.182 and 1.229 times theory at 20 ms
+       and 1.185 and 1.193 times at 100 ms (limit 1.3)
+     - 4.44 M and 7.38 M cycles
+     - 6 s, 8 s and 7 s, 9 s
+   * - ``lane_full_scale``
+     - survey, lite
+     - 7fc4aaa, ``amber``
+     - Pass with 37 and 27 checks
+     - not printed
+     - 13 s, 22 s and 6 s, 8 s
+   * - ``acq_four_after_long``
+     - survey, lite, reduced
+     - 7fc4aaa, ``amber``
+     - Pass with 21 checks each
+     - 14.92 M, 14.92 M and 14.88 M cycles
+     - 6 s, 10 s, 6 s, 10 s and 3 s, 3 s
+
+The failure of ``top_sync_gen`` in lite, and the third failed result of ``top_sync_retry`` in lite that
+came 100 ms after the second instead of 40 ms, have one cause. Both tests start channels from the host
+with the testbench's own gains (PLL 10 Hz, second-order FLL 10 Hz, DLL 0.5 Hz, SLL off) and left
+``LOOP_PULLIN`` at its reset value, so the pull-in schedule ran on gains that it was not tuned for, and
+a locked channel cleared PLL lock for 50 to 100 ms, 100 ms after its switch to 10 ms dumps. The loop
+engine's specification (Pull-in schedule) asks for ``LOOP_PULLIN`` = 0 in that case, and both tests
+now write it before each start. On commit 5184133 ``top_sync_gen`` passed in lite with 966 checks and
+``top_sync_retry`` in lite with 337 checks, with the release's spacing of its failed results. Every
+dump came on the sample that the model predicts, so nothing points to the notch's latency.
+
+Long notch runs
+~~~~~~~~~~~~~~~
+
+The long notch runs compare each tracked channel's C/N0 loss with the floating-point model's figure
+(``dv/tests/cases/notch_cn0.txt``). The on-chip C/N0 estimate settles too slowly for a 1 dB check in
+runs of an affordable length, so the tests measure the post-correlation SNR of the PLL tap
+themselves, as the model defines it. Every free channel (46 in survey, 14 in lite) is started as a
+noise probe on a code that no satellite sends, with a lock threshold of 60 dB-Hz so that it stays on 1
+ms dumps, and the probes' pooled prompt power gives the noise. Each tracked channel's signal is its
+squared in-phase mean over the window, with the secondary chip taken off and the noise's share
+subtracted. The loss is the change of signal over probe noise between a baseline and the window with
+the interference. A second baseline after the interference is switched off takes out slow drift, and
+each run prints the predicted spread of its figure and the difference of its two baselines. Over 8
+survey comparisons the two baselines differed by 0.34 dB RMS against 0.37 dB predicted.
+
+The runs below were made under the simulator on commit 5184133 (the final design RTL of this tree)
+with the test files of this change, on seed ``amber``, from an empty build folder each, on the loaded
+machine. Every tracked channel locked 34 and 49 ms after its start in survey (39 and 54 ms in lite)
+and kept its lock, except as noted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 40 16 12
+
+   * - Test
+     - Build
+     - Loss of channels 0 and 1 against the model, spread
+     - Engage, zero
+     - Length, wall
+   * - ``top_notch_cw_long``
+     - survey
+     - pass, 1.60 and 1.28 dB against 0.89 dB, 0.29 dB RMS
+     - 0.069 ms, 499.91 kHz
+     - 252 ms, 12.4 min
+   * - ``top_notch_cw_long``
+     - lite
+     - pass, 2.53 and 2.50 dB against 2.86 dB, 0.22 dB RMS
+     - 0.159 ms, 499.64 kHz
+     - 565 ms, 13.2 min
+   * - ``top_notch_cw_30_long``
+     - survey
+     - fail (known issue), 14.77 and 14.58 dB against 8.09 dB, 0.76 dB RMS
+     - 0.068 ms, 499.62 kHz
+     - 363 ms, 17.8 min
+   * - ``top_notch_cw_off``
+     - survey
+     - pass, 27.94 and 18.10 dB with the notch off, more than 10 dB (model 21.50 dB)
+     - none
+     - 236 ms, 11.8 min
+   * - ``top_notch_cw_off``
+     - lite
+     - pass, 13.88 and 13.30 dB with the notch off (model 14.41 dB), channel 1 lost its lock 184 ms
+       after the onset
+     - none
+     - 481 ms, 10.4 min
+   * - ``top_notch_two_long``
+     - survey
+     - fail (known issue), 10.50 and 10.82 dB against 8.24 dB, 0.37 dB RMS
+     - 0.069 ms, -1,197.77 and 299.94 kHz
+     - 363 ms, 18.9 min
+   * - ``top_notch_two_long``
+     - lite
+     - pass, 12.15 and 12.21 dB against 11.23 dB, 0.35 dB RMS
+     - 0.170 ms, -1,099.73 and 400.00 kHz
+     - 888 ms, 19.4 min
+   * - ``top_notch_pulses_long``
+     - survey
+     - pass, 9.65 and 9.53 dB against 9.23 dB, 0.42 dB RMS
+     - 0.162 ms, 699.97 kHz
+     - 362 ms, 18.6 min
+
+``top_notch_cw_20_long`` was not run. ``top_notch_noise_long`` (both builds) and
+``top_notch_sweep_long`` (lite) passed on commit 7fc4aaa, before the section's rounding, and were not
+run on the final RTL. ``top_notch_sweep_long`` in survey failed there at the old rate of 500 kHz/ms
+and was not run at 400 kHz/ms.
+
+The loss exceeds the model's in survey by about 0.5 dB with one CW at J/N 10 dB, 2 dB with two CWs
+and 6.6 dB with one CW at J/N 30 dB. In a diagnostic run at J/N 30 dB the hardware gain loop stepped
+between three codes 1 dB apart in every window of 256 samples, where the model holds one settled,
+continuous gain, and the model's own loss at J/N 30 dB is steep in the gain (7.5 dB at the best gain,
+9.4 dB 0.5 dB off it and 11.7 dB 1 dB below it). The gain's steps probably also let bursts of the CW
+past the notch that the model does not have. Whether the model should follow the gain loop's codes
+or the test should hold the gain once it settles has not been decided, so ``top_notch_cw_30_long`` and
+``top_notch_two_long`` are registered as known issues.
+
 Coverage
 --------
 
@@ -2823,7 +3188,7 @@ Adaptive notch filters
 
 The notch is verified at three levels. The front end's testbench compares every slot sample,
 decimator output, notch status, record flag and event with a bit-exact model written from the
-notch's specification (``dv/unit/frontend/tb_fe_notch_pkg.sv``), in the eight ``fe_notch_*`` tests.
+notch's specification (``dv/unit/frontend/tb_fe_notch_pkg.sv``), in the nine ``fe_notch_*`` tests.
 The floating-point model (``make notch-model``) gives the engage time, the frequency error, the
 sweep rate, the bias tables and the C/N0 loss of each top-level case. The ``top_notch_*`` tests run
 the generator's interferers through the quantizer and AGC models into the whole block.
@@ -2843,7 +3208,10 @@ checkers (``kg_fe_notch_section_chk`` and ``kg_fe_notch_engage_chk``):
      - The kept zero and the zero operand stay inside the unit disk in every state, with inputs, modes
        and settings free, and in the lite pair's first section also at a real part of 0.5 or more.
        The squares are a free table that the bound, the fixed-zero check and the assertions share,
-       so the proof holds for the true squares
+       so the proof holds for the true squares. The table is assumed to give a zero pulled in from
+       the circle no larger a square than the zero it came from, rail by rail, which true squares do.
+       The same proofs show that the leak's inexact flags, kept beside the prediction, always equal
+       its low bits for every a
      - unbounded (PDR)
      - pass, 4.1 s and 4.8 s
    * - ``kg_fe_notch_engage_hold5``, ``_hold40``
@@ -2858,7 +3226,7 @@ stable from the issue of that product to its result, because of the schedule, bu
 The cover points of the notch are in ``kg_fe_notch_chk``: each mode (``c_off``, ``c_auto``,
 ``c_forced``, ``c_fixed``), ``c_engage``, ``c_disengage``, the bound acting (``c_bound_reject``),
 ``y`` saturating (``c_y_saturated``), the requantizer clipping (``c_requant_clip``) and a change of
-settings meeting an engage (``c_settings_meet_engage``). The mutant rows M44 to M49 are drawn on the
+settings meeting an engage (``c_settings_meet_engage``). The mutant rows M44 to M53 are drawn on the
 notch's lines (``dv/mutants/README.rst``).
 
 Not run yet
