@@ -30,7 +30,9 @@ follows.
        counter at 0. It is also the reset of the AXI4 master and of the AXI4-Lite slave. You must assert
        it together with the reset of the attached interconnect and memory, because a burst or register
        access in progress is abandoned and no response is owed across it. Neither AXI port accepts a
-       transfer while the reset is asserted.
+       transfer while the reset is asserted. The slave's AWREADY, WREADY and ARREADY fall at the first
+       clock edge that samples the reset low, and a transfer whose handshake falls on that edge is
+       dropped with the reset.
    * - Antenna 0 (``ant0_rst_n``)
      - Flushes antenna 0's FIFO through the handshake. Sample time stops until antenna 0's samples
        return. Antenna 1's FIFO is flushed as well and its pairing restarts. A realignment event is
@@ -280,8 +282,9 @@ and the outcome. Where the order is free, the table says so.
        effect while the output is disabled, and clearing ``enable`` drops a write not yet taken.
    * - Time mark while an earlier mark is pending
      - ``TMARK_STATUS.COUNT`` increments and ``IRQ_STATUS.TIME_MARK`` is set as for every mark.
-       ``OVERRUN`` is set and the first stamp is kept. A mark in the cycle of the acknowledge is
-       stamped and pending, with ``OVERRUN`` clear.
+       ``OVERRUN`` is set and the first stamp is kept. A mark that is first seen high in the cycle of
+       the acknowledge pulse (the cycle after the ``TMARK_ACK`` write is carried out) or later is
+       stamped and pending, with ``OVERRUN`` clear. One seen earlier is cleared by the acknowledge.
    * - Write of a blanking threshold or enable in the middle of a sample
      - The blanker copies both fields in the ``slot_start`` cycle of every sample. The values in force
        in the ``slot_start`` cycle of sample n decide samples n + 1 and later, so a change never splits

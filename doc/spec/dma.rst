@@ -87,7 +87,8 @@ The master only writes. It has no read channels and never reads host memory.
    * - ``m_axi_wstrb``
      - all ones, except on a write-back
    * - ``m_axi_bready``
-     - 1, except during reset and in the first cycle after it
+     - 1, except during reset and in the first cycle after it. It rises at the first clock edge that
+       samples the reset high.
 
 Each entry is written as one burst of four beats at a 64-byte aligned address,
 so no burst crosses a 4 KB boundary and none is longer than 16 beats. Beat 0
@@ -406,6 +407,22 @@ Every entry is 512 bits. Word 0 is bits 31:0 of the entry and lies at the
 lowest address. Beat 0 of the burst carries words 0 to 3. Bits not listed are
 zero in measurement, dump and raw entries. The DMA changes only word 1 of an entry
 and writes every other bit as its producer gave it.
+
+The ``flags`` byte (word 0 bits 31:24) of the measurement, tracking and dump records has the bits
+below, which the C header gives as ``KG_FLAG_<NAME>`` masks. A measurement record uses bits 0 to 4.
+
+=========  ==================
+Flag bit   Name
+=========  ==================
+0          ``FLAG_POLARITY``
+1          ``FLAG_PLL_LOCK``
+2          ``FLAG_FLL_LOCK``
+3          ``FLAG_CODE_LOCK``
+4          ``FLAG_SEC_SYNC``
+5          ``FLAG_DISCARDED``
+6          ``FLAG_EPOCH``
+7          ``FLAG_SYMBOL``
+=========  ==================
 
 Measurement record (``meas_record_t``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -566,7 +566,8 @@ Subcarrier loop
 
 ``subc_ofs`` is the subcarrier phase offset from the code phase, in 2^-32
 chip, so 2^31 is half a BOC(1,1) subcarrier period. The SLL adds a phase step
-to it at every live dump, with M\ :sub:`2` as in the carrier loop.
+to it at every live dump, with M\ :sub:`2` = 1 on a 1 ms dump and 10 on a
+10 ms dump, whatever the coherent epoch count.
 
 .. code-block:: text
 
@@ -650,8 +651,10 @@ enough not to need more.
 
 Each detector then has a count c from 0 to N, with N = ``lock_count`` (or 1
 when ``lock_count`` is 0). A good dump sets c to min(c + 1, N), a bad dump to
-max(c - 1, 0). The flag sets when c reaches N and clears when c reaches 0, and
-keeps its value in between.
+max(c - 1, 0). A dump that leaves c at N sets the flag and one that leaves it at
+0 clears it, whichever way c moved, and any other dump keeps the flag. A count
+above an N that SETTINGS has lowered therefore steps down by one on each
+bad dump and sets the flag when it reaches N.
 
 .. list-table::
    :header-rows: 1

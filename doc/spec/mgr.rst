@@ -435,7 +435,8 @@ kind            code     when
 ``RESULT``      0        every search result, with the job's channel and generation
 ``STARTED``     1        a handoff started a channel, with its new generation
 ``LOST``        2        a current loss of lock
-``RELEASED``    3        the manager released a channel after a loss or a failed search
+``RELEASED``    3        the manager released a channel after a loss or a failed search,
+                         with its new generation
 ``NO_CHANNEL``  4        a passing handoff result found no channel to start
 ``NOTCH``       5        a notch unit of the front end started or stopped notching
 ==============  =======  ===============================================================

@@ -194,8 +194,9 @@ fixed       3      ``z0`` is the host's ``fixed_z`` (``z0 = fixed_z << 8``),
 ==========  =====  =========================================================
 
 A unit *notches* in forced and fixed, and in auto while engaged. A change from
-fixed to auto or forced starts the adaptation from the host's zero when it lies
-in the adaptation region, and from the rest value otherwise. In the
+fixed to auto or forced starts the adaptation from the zero that fixed mode
+used for the last sample when it lies in the adaptation region, and from the
+rest value otherwise. In the
 lite build the second section of a pair uses ``-conj(z)``, that is ``(-z.i,
 z.q)``, of the first section's ``z`` of the same sample, and its ``a``, mode
 and notching are the pair's.

@@ -35,7 +35,9 @@ its ``BVALID`` may return the old or the new word, and one accepted after ``BVAL
 word. AWREADY, WREADY and ARREADY are low while the core reset is asserted
 and in the first cycle after it is released, and they rise at the first clock edge that samples the
 reset high. A transfer that is valid in the first cycle after reset is therefore accepted one cycle later
-and completes normally. The core reset is also the reset of the AXI-Lite interconnect, so no
+and completes normally. The three ready signals fall at the first clock edge that samples the reset
+low, and a transfer whose handshake falls on that edge is dropped with the reset. The core reset is
+also the reset of the AXI-Lite interconnect, so no
 response is owed across it, and a response that was pending when the reset came is dropped.
 
 ========================================  ========================================================
@@ -52,6 +54,7 @@ read and write accepted in one cycle      the read returns the value from before
 ========================================  ========================================================
 
 The address bits 1:0 are ignored. Reserved bits read zero and ignore writes, in shadow banks too.
+Every write-only register reads zero.
 The registers absent in a build are those of antenna 1 in a one-antenna build, the lane counters
 of lanes at and above the build's lane count, the 1PPS and time-mark registers in a build without
 timing ports, and the banks of channels at and above the build's channel count.
@@ -269,7 +272,7 @@ offset  register        access  bits   field          reset  description
 0x0114  FE_REALIGN      RO      15:0   COUNT          0      Realignment count
 0x0118  FE_BLANK_COUNT  RO      31:0   COUNT          0      Blanked samples
 0x011C  FE_AGC_HIGH     RO      31:0   COUNT          0      Samples over the AGC level in the last window
-0x0120  FE_GAIN         RO      5:0    GAIN           0      Gain output and pairing state
+0x0120  FE_GAIN         RO      5:0    GAIN           32     Gain output and pairing state
                                 8      PAIRED         0
 0x0124  FE_DC           RO      15:0   I              0      DC estimates
                                 31:16  Q              0
@@ -304,7 +307,7 @@ offset  register             access  bits   field          reset                
                                      1      XF_LIMIT       0                          The AR state was clipped since reset
                                      31:16  ENGAGE_COUNT   0                          Starts of notching, saturating
 0x01A0  NOTCH_U0_CLIP        RO      15:0   CLIP_COUNT     0                          Samples with the output saturated while notching
-0x01A4  NOTCH_U0_Z           RO      15:0   I              0                          Zero operand of the first section, signed, 2^-14
+0x01A4  NOTCH_U0_Z           RO      15:0   I              0 or 8,192                 Zero operand of the first section, signed, 2^-14
                                      31:16  Q              0
 0x01A8  NOTCH_U1_CTRL        RW      1:0    MODE           0                          Off 0, auto 1, forced 2, fixed 3
                                      7:4    A              6                          Pole contraction, 3 to 8 in effect
@@ -318,7 +321,7 @@ offset  register             access  bits   field          reset                
                                      1      XF_LIMIT       0                          The AR state was clipped since reset
                                      31:16  ENGAGE_COUNT   0                          Starts of notching, saturating
 0x01B8  NOTCH_U1_CLIP        RO      15:0   CLIP_COUNT     0                          Samples with the output saturated while notching
-0x01BC  NOTCH_U1_Z           RO      15:0   I              0                          Zero operand of the first section, signed, 2^-14
+0x01BC  NOTCH_U1_Z           RO      15:0   I              0 or 8,192                 Zero operand of the first section, signed, 2^-14
                                      31:16  Q              0
 ======  ===================  ======  =====  =============  =========================  =============================================================
 

@@ -169,8 +169,10 @@ Every rising edge increments ``count`` and pulses ``time_mark_event`` once,
 three cycles after the cycle in which the input rose. A mark that comes while
 none is pending is stamped into ``sample_n`` and ``cycle`` and sets
 ``pending``. A mark that comes while one is pending sets ``overrun`` and keeps
-the first stamp. ``time_mark_ack`` clears ``pending`` and ``overrun``. A mark in
-the cycle of the acknowledge is stamped and pending, with ``overrun`` clear.
+the first stamp. ``time_mark_ack`` clears ``pending`` and ``overrun``. A mark
+that is first seen high in the cycle of the acknowledge pulse (the cycle after
+the ``TMARK_ACK`` write is carried out) or later is stamped and pending, with
+``overrun`` clear. One seen earlier is cleared by the acknowledge.
 
 Reset
 -----

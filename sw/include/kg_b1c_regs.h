@@ -47,6 +47,16 @@
 #define KG_EVENT_NO_CHANNEL 4u
 #define KG_EVENT_NOTCH 5u
 
+/* Record flag bits, in the flags byte of word 0 */
+#define KG_FLAG_POLARITY (1u << 0)
+#define KG_FLAG_PLL_LOCK (1u << 1)
+#define KG_FLAG_FLL_LOCK (1u << 2)
+#define KG_FLAG_CODE_LOCK (1u << 3)
+#define KG_FLAG_SEC_SYNC (1u << 4)
+#define KG_FLAG_DISCARDED (1u << 5)
+#define KG_FLAG_EPOCH (1u << 6)
+#define KG_FLAG_SYMBOL (1u << 7)
+
 /* Identity and global control */
 #define KG_REG_BLOCK_MAGIC 0x0000u
 #define KG_BLOCK_MAGIC_MAGIC_SHIFT 0

@@ -20,10 +20,14 @@ IRQ_NAMES = [
 
 EVENT_NAMES = [("RESULT", 0), ("STARTED", 1), ("LOST", 2), ("RELEASED", 3), ("NO_CHANNEL", 4), ("NOTCH", 5)]
 
+# Flag byte of record word 0, bits 31:24
+FLAG_NAMES = ["POLARITY", "PLL_LOCK", "FLL_LOCK", "CODE_LOCK", "SEC_SYNC", "DISCARDED", "EPOCH", "SYMBOL"]
+
 # Notch defaults that differ between builds, as expressions of the build parameters
 NOTCH_SETTLE_RESET = "3 * SAMPLE_RATE_HZ"
 NOTCH_LEVEL_RESET = "REAL_IF_INPUT ? 15 : 49"
 NOTCH_OFF_RESET = "REAL_IF_INPUT ? 24576 : 16384"
+NOTCH_Z_RESET = "REAL_IF_INPUT ? 8192 : 0"
 
 # Handoff loop gains after reset, survey and lite
 HANDOFF_GAINS = {"pll_k1": (3211, 8027), "pll_k2": (4802, 12006), "pll_k3": (7123, 17808), "fll_k1": (5600, 14001),
@@ -133,7 +137,7 @@ FE = Block("Front end, one block per antenna", 0x0100, [
     Reg("FE_AGC_HIGH", 0x1C, RO, [f("COUNT", 31, 0, "csr.fe_status[{i}].agc_high_count")],
         "Samples over the AGC level in the last window"),
     Reg("FE_GAIN", 0x20, RO, [
-        f("GAIN", 5, 0, "csr.fe_status[{i}].gain"),
+        f("GAIN", 5, 0, "csr.fe_status[{i}].gain", "32"),
         f("PAIRED", 8, 8, "csr.fe_status[{i}].paired"),
     ], "Gain output and pairing state"),
     Reg("FE_DC", 0x24, RO, [
@@ -171,7 +175,7 @@ def notch_unit_regs(u, offset):
             f("CLIP_COUNT", 15, 0, status + ".clip_count", desc="Samples with the output saturated while notching"),
         ], "Output clips of unit %d" % u),
         Reg(name + "Z", offset + 0x14, RO, [
-            f("I", 15, 0, status + ".z.i", desc="Zero operand of the first section, signed, 2^-14"),
+            f("I", 15, 0, status + ".z.i", NOTCH_Z_RESET, "Zero operand of the first section, signed, 2^-14"),
             f("Q", 31, 16, status + ".z.q"),
         ], "Zero of unit %d" % u),
     ]
@@ -553,6 +557,10 @@ def write_header(path):
     out.append("/* Event kinds */")
     for name, code in EVENT_NAMES:
         out.append("#define KG_EVENT_%s %du" % (name, code))
+    out.append("")
+    out.append("/* Record flag bits, in the flags byte of word 0 */")
+    for i, n in enumerate(FLAG_NAMES):
+        out.append("#define KG_FLAG_%s (1u << %d)" % (n, i))
     for blk in BLOCKS:
         out.append("")
         out.append("/* %s */" % blk.title)
@@ -592,7 +600,7 @@ def reset_text(fld):
              "REAL_IF_INPUT": "build", "HAS_TIMING_PORTS": "build", "NUM_HYPOTHESES": "build",
              "SAMPLE_RATE_HZ / 1000": "build", "DEFAULT_APPLY_DELAY": "240 or 96",
              NOTCH_SETTLE_RESET: "122,760,000 or 49,104,000", NOTCH_LEVEL_RESET: "49 or 15",
-             NOTCH_OFF_RESET: "16,384 or 24,576"}
+             NOTCH_OFF_RESET: "16,384 or 24,576", NOTCH_Z_RESET: "0 or 8,192"}
     named.update({HANDOFF_RESET[name]: "%d or %d" % gains for name, gains in HANDOFF_GAINS.items()})
     if text in named:
         return named[text]
