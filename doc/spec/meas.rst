@@ -47,11 +47,11 @@ on) while ``enable`` is set. The latch keeps the current sample number, which
 is the ``sample_n`` of the most recent ``slot_start``.
 
 The schedule is taken up in the first cycle in which ``enable`` is seen set
-with a nonzero ``period``, after ``enable`` has been clear (or after reset).
-At that moment the latch notes the current sample n\ :sub:`e`
-and looks for the first grid point at or after n\ :sub:`e` + 16. If
-``start_sample`` is at or after that reference, the first epoch is
-``start_sample``. If it is earlier (a start sample already in the past or too
+with a nonzero ``period`` and no epoch is armed or being read out, after
+``enable`` has been clear (or after reset). At that moment the latch notes the
+current sample n\ :sub:`e` and looks for the first grid point at or after
+n\ :sub:`e` + 16. If ``start_sample`` is at or after that reference, the
+first epoch is ``start_sample``. If it is earlier (a start sample already in the past or too
 close), the first epoch is the smallest ``start_sample + k * period`` that is
 at or after n\ :sub:`e` + 16, so the grid is kept. The latch finds k with a
 shift-subtract remainder, which takes 53 cycles, well inside the 16 samples of
@@ -62,16 +62,28 @@ set, takes it up then. Once the schedule runs, changes of ``start_sample`` or
 cleared and set again.
 
 Clearing ``enable`` stops the arming of further epochs. An epoch that is
-already armed is still latched, read out and reported.
+already armed is still latched, read out and reported. It lies at most 16
+samples after the current sample at the clear, because no epoch is armed
+further ahead (see Capture handshake).
+
+You re-align a running schedule by clearing ``enable`` and setting it again
+with the new ``start_sample`` and ``period``. If an epoch of the old schedule
+is still armed or being read out when ``enable`` is set again, the new schedule
+is taken up two cycles after the last ``capture.rvalid`` of that readout, and
+n\ :sub:`e` is the current sample of that cycle. The first epoch of the new
+schedule is therefore never missed because of the old one. A ``start_sample``
+less than 16 samples after that n\ :sub:`e` moves to the next grid point as
+described above.
 
 Capture handshake
 -----------------
 
 For each epoch E the latch raises ``capture.arm`` with ``capture.epoch_sample``
-= E. It arms E only while E is at least three samples after the current
-sample, where the current sample is updated in the cycle after each
+= E. It arms E only while E is at least three and at most 16 samples after the
+current sample, where the current sample is updated in the cycle after each
 ``slot_start``. So the lanes see the arm during at least the whole slot of
-sample E − 1. ``arm`` and ``epoch_sample`` are then held steady until the lanes
+sample E − 1, and an epoch set far ahead waits unarmed until it comes within
+16 samples. ``arm`` and ``epoch_sample`` are then held steady until the lanes
 pulse ``capture.done``, and ``arm`` is low from the cycle after ``done``. The
 lanes must pulse ``done`` once, after every lane has copied the state of its
 eight channels in the slot of sample E (14 cycles after that ``slot_start``).

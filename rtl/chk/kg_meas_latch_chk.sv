@@ -1,14 +1,16 @@
 // Measurement latch checker
 
 module kg_meas_latch_chk #(
-    parameter int OUT_DEPTH = 4,
-    parameter int LEVEL_W   = 3
+    parameter int OUT_DEPTH  = 4,
+    parameter int LEVEL_W    = 3,
+    parameter int ARM_WINDOW = 16
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
     input logic                                    arm,
     input logic                                    done,
     input logic           [kg_pkg::SAMPLE_N_W-1:0] epoch_sample,
+    input logic           [kg_pkg::SAMPLE_N_W-1:0] now_sample,
     input logic                                    req,
     input logic                                    out_push,
     input logic                                    out_push_ready,
@@ -23,6 +25,13 @@ module kg_meas_latch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && arm && !done |=> !rst_n || (arm && $stable(
       epoch_sample
   )));
+
+  // Arm no further than the window ahead
+  logic [kg_pkg::SAMPLE_N_W:0] window_end;
+  assign window_end = {1'b0, now_sample} + (kg_pkg::SAMPLE_N_W + 1)'(ARM_WINDOW);
+
+  a_arm_window :
+  assert property (@(posedge clk) disable iff (!rst_n) arm |-> {1'b0, epoch_sample} <= window_end);
 
   // Read only after the copy
   a_read_unarmed :

@@ -17,6 +17,7 @@ module kg_meas_latch
   localparam int CAPTURE_READ_LATENCY = 2;
   localparam int FIRST_LEAD = 16;
   localparam int ARM_LEAD = 3;
+  localparam int ARM_WINDOW = 16;
   localparam int OUT_DEPTH = CAPTURE_READ_LATENCY + 2;
   localparam int OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam int PERIOD_W = 32;
@@ -47,6 +48,7 @@ module kg_meas_latch
 
   sample_n_t now_sample;
   sample_n_t arm_limit;
+  sample_n_t window_limit;
   sample_n_t next_epoch;
   sample_n_t following_epoch;
   sample_n_t aligned_epoch;
@@ -68,6 +70,7 @@ module kg_meas_latch
   logic [STEP_W-1:0] steps_left;
 
   logic epoch_late;
+  logic epoch_far;
   logic arm_now;
   logic miss_now;
 
@@ -92,17 +95,22 @@ module kg_meas_latch
   // Track sample time
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      now_sample <= '0;
-      arm_limit  <= SAMPLE_N_W'(ARM_LEAD);
+      now_sample   <= '0;
+      arm_limit    <= SAMPLE_N_W'(ARM_LEAD);
+      window_limit <= SAMPLE_N_W'(ARM_WINDOW);
     end else if (slot.slot_start) begin
-      now_sample <= slot.sample_n;
-      arm_limit  <= slot.sample_n + SAMPLE_N_W'(ARM_LEAD);
+      now_sample   <= slot.sample_n;
+      arm_limit    <= slot.sample_n + SAMPLE_N_W'(ARM_LEAD);
+      window_limit <= slot.sample_n + SAMPLE_N_W'(ARM_WINDOW);
     end
   end
 
   // Decide per scheduled epoch
   assign epoch_late = (next_epoch < arm_limit);
-  assign arm_now = (sched_state == SCHED_RUN) && cfg.enable && (cap_state == CAP_IDLE) && !epoch_late;
+  assign epoch_far = (window_limit < next_epoch);
+
+  // Arm no further than the window ahead, because an armed epoch outlives a clear of enable
+  assign arm_now = (sched_state == SCHED_RUN) && cfg.enable && (cap_state == CAP_IDLE) && !epoch_late && !epoch_far;
   assign miss_now = (sched_state == SCHED_RUN) && cfg.enable && epoch_late;
 
   // Step to the next grid point
@@ -151,8 +159,10 @@ module kg_meas_latch
       steps_left <= '0;
     end else begin
       unique case (sched_state)
+        // Take up a schedule only with the latch idle, so an epoch left armed by the last one cannot
+        // make its first grid point missed
         SCHED_OFF: begin
-          if (cfg.enable && cfg.period != '0) begin
+          if (cfg.enable && cfg.period != '0 && cap_state == CAP_IDLE) begin
             reference_sample <= now_sample + SAMPLE_N_W'(FIRST_LEAD);
             next_epoch <= cfg.start_sample;
             period <= cfg.period;

@@ -13,11 +13,13 @@ module tb_meas;
   /* verilator lint_off MULTIDRIVENPROC */
 
   `include "meas_latch.svh"
+  `include "meas_realign.svh"
 
   // Stop when +test names no test of this testbench
   initial begin
     case (kg_tb_test_pkg::test_name())
       "meas_latch": ;
+      "meas_realign": ;
       default:
       $fatal(1, "tb_meas: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase

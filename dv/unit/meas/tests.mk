@@ -10,3 +10,7 @@ meas_CI_BUILDS_verilator := lite
 TESTS += meas_latch
 meas_latch_BENCH := meas
 meas_latch_SEEDS := amber birch
+
+TESTS += meas_realign
+meas_realign_BENCH := meas
+meas_realign_SEEDS := amber birch
