@@ -83,12 +83,33 @@ if {[lsearch -exact $outputs netlist] >= 0} {
   write_netlist $out_dir/$top.v
 }
 
+# Report the worst path each way between every two clocks, and say where none is found
+proc report_crossings {} {
+  set names {}
+  foreach clock [all_clocks] {
+    lappend names [get_name $clock]
+  }
+  if {[llength $names] < 2} {
+    puts "one clock only"
+    return
+  }
+  foreach launch $names {
+    foreach capture $names {
+      if {$launch ne $capture} {
+        puts "crossing $launch to $capture"
+        report_checks -from [get_clocks $launch] -to [get_clocks $capture] -path_count 1
+      }
+    }
+  }
+}
+
 # Reports, each under a marked heading for the report reader
 foreach {heading command} {
   "worst slack" {report_worst_slack -max}
   "total negative slack" {report_tns -max}
   "endpoints" {report_checks -group_path_count 1000000 -format end}
   "worst paths" {report_checks -path_count 20}
+  "crossing paths" {report_crossings}
   "cell usage" {report_cell_usage}
 } {
   puts "==== $heading ===="

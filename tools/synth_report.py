@@ -5,10 +5,11 @@ import argparse
 import re
 import sys
 
-SECTIONS = ["worst slack", "total negative slack", "endpoints", "worst paths", "cell usage"]
+SECTIONS = ["worst slack", "total negative slack", "endpoints", "worst paths", "crossing paths", "cell usage"]
 HEADING = re.compile(r"^==== (.+) ====$")
 ESTIMATE = re.compile(r"\[FLOW-040\]\s*(.*)$")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+)(?:, from (\S+))?")
+CROSSING = re.compile(r"^crossing (\S+) to (\S+)$")
 PATH_STEP = re.compile(r"^\s+[0-9.]+\s+[0-9.]+\s+[v^]\s+(\d+)\s+\S+\s+\S+\s+\S+ -> \S+ \((\S+)\)")
 
 
@@ -75,6 +76,20 @@ def read_paths(lines):
     return paths
 
 
+def read_crossings(lines):
+    # Split the section by clock pair; a pair without paths keeps an empty list
+    crossings = []
+    for line in lines:
+        match = CROSSING.match(line)
+        if match:
+            crossings.append({"launch": match.group(1), "capture": match.group(2), "lines": []})
+        elif crossings:
+            crossings[-1]["lines"].append(line)
+    for crossing in crossings:
+        crossing["paths"] = read_paths(crossing.pop("lines"))
+    return crossings
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("log")
@@ -126,6 +141,19 @@ def main():
     print(f"{'block':<48} {'worst slack ps':>15} {'failing ends':>13}  from")
     for block, (slack, end, start) in sorted(block_worst.items(), key=lambda item: item[1][0])[:args.paths]:
         print(f"{block:<48} {slack:15.1f} {block_failing.get(block, 0):13d}  {start}")
+
+    print()
+    print(f"{'crossing':<26} {'worst slack ps':>15}  endpoint")
+    crossings = read_crossings(sections["crossing paths"])
+    for crossing in crossings:
+        pair = f"{crossing['launch']} to {crossing['capture']}"
+        if crossing["paths"]:
+            path = crossing["paths"][0]
+            print(f"{pair:<26} {path['slack']:15.1f}  {path['end']}")
+        else:
+            print(f"{pair:<26} {'no path':>15}")
+    if not crossings:
+        print("one clock only")
 
     print()
     print(f"worst {args.paths} paths")
