@@ -193,9 +193,9 @@ elab:
 	done
 	@echo "elab: passed"
 
-# Synthesis of the full survey build at the slow corner
+# Synthesis of the full builds at the slow corner, each in its own folder (SYNTH_BUILDS=lite for one)
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SYNTH_TOP := kg_b1c_survey
+SYNTH_BUILDS ?= survey lite
 SYNTH_THREADS ?= 2
 SYNTH_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
@@ -203,12 +203,21 @@ SYNTH_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_2111
 SYNTH_MACRO_LIBS = $(patsubst rtl/macros/%.sv,$(ASAP7_LIB_DIR)/%.lib,$(shell cat rtl/kg_macros.f))
 
 synth:
-	@mkdir -p $(OUT)/synth
-	@echo "synth: $(SYNTH_TOP) with syn/$(SYNTH_TOP).sdc, log in $(OUT)/synth/synth.log"
-	@SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(SYNTH_RUN) $(SYNTH_TOP) rtl/$(SYNTH_TOP).f \
-	  syn/$(SYNTH_TOP).sdc $(OUT)/synth $(SYNTH_THREADS) > $(OUT)/synth/synth.log 2>&1 || \
-	  { tail -n 30 $(OUT)/synth/synth.log; exit 1; }
-	@$(PYTHON) $(SYNTH_REPORT) $(OUT)/synth/synth.log
+	@failed=""; \
+	for build in $(SYNTH_BUILDS); do \
+	  top=kg_b1c_$$build; dir=$(OUT)/synth/$$build; mkdir -p $$dir; \
+	  echo "synth: $$top with syn/$$top.sdc, log in $$dir/synth.log"; \
+	  if SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" /usr/bin/time -f "%e s wall, %U s user, %M KB peak" \
+	      -o $$dir/time.txt $(SYNTH_RUN) $$top rtl/$$top.f syn/$$top.sdc $$dir $(SYNTH_THREADS) > $$dir/synth.log 2>&1; then \
+	    echo "synth: $$build took $$(cat $$dir/time.txt)"; \
+	    $(PYTHON) $(SYNTH_REPORT) $$dir/synth.log > $$dir/report.txt || failed="$$failed $$build"; \
+	    cat $$dir/report.txt; \
+	  else \
+	    tail -n 30 $$dir/synth.log; \
+	    failed="$$failed $$build"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "synth: FAIL$$failed"; exit 1; fi
 
 # Synthesis of one unit through its wrapper in syn/, which registers every port (make synth-unit-kg_chan_mgr)
 synth-unit-%:

@@ -106,9 +106,10 @@ the design has three clocks, glitches and clock crossings are not checked.
 Constraints
 -----------
 
-The layout constraints differ from those of synthesis only in the resets. Synthesis leaves the reset
-inputs untimed because it does not buffer their trees, while the layout times them as inputs from a
-reset synchronizer outside the block.
+The layout constraints differ from those of synthesis in the resets and in the clock uncertainty.
+Synthesis leaves the reset inputs untimed because it does not buffer their trees, and keeps 50 ps of
+setup uncertainty on the core clock, while the layout times the resets as inputs from a reset
+synchronizer outside the block and takes the core clock without uncertainty.
 
 .. list-table::
    :header-rows: 1
@@ -141,6 +142,16 @@ reset synchronizer outside the block.
      - ``clk_core``
      - 0.2 of the period
      - 0.02 of the period
+
+The core and sample clocks are not declared asynchronous, because a clock group would cut every
+bound on the paths between them. These paths are the bits of each sample FIFO's synchronizer words,
+in both directions, and the FIFO storage that the core reads. Each of them must arrive within one
+core period (3,055 ps) of its launch, without clock latency
+(``set_max_delay -ignore_clock_latency``), so that the bits of one word reach the synchronizer within
+one core edge of each other and the storage read has settled before the synchronized pointer shows
+the entry.
+Hold is not checked on these paths (``set_false_path -hold``), and the two sample clocks share no
+path. The same bounds stand in the synthesis constraints of the survey and lite builds.
 
 Floorplan
 ---------
@@ -182,6 +193,9 @@ Checks
    * - Setup and hold
      - The worst slack is zero or more at both corners, with propagated clocks and the parasitics
        extracted from the routed layout
+   * - Crossing paths
+     - At both corners, a path is timed each way between the core clock and every sample clock, and
+       the worst slack of these paths against their bound of one core period is zero or more
    * - Port delays
      - Every port bit of the top but the clocks has both a minimum and a maximum input or output
        delay in the flow's final constraints (``6_final.sdc``)
@@ -192,7 +206,9 @@ Checks
        output is known on every core cycle after the reset is released
 
 ``pnr/check.py`` reads the routing, slack and timing reports of the flow and fails when a report or
-a figure in it is missing. It also prints the wall time and peak memory of each layout step.
+a figure in it is missing. It also prints the wall time and peak memory of each layout step. The
+crossing paths are reported by ``pnr/signoff.tcl`` in ``6_signoff_<corner>_crossing.rpt``, with the
+worst path for each clock pair and direction, and a pair without a timed path fails the check.
 
 Results
 -------

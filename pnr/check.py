@@ -15,6 +15,7 @@ SLACK = re.compile(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)")
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?(.+?);")
 PORT_DELAY = re.compile(r"^set_(input|output)_delay\s.*?-(min|max)\b.*\[get_ports\s+(?:\{([^}]*)\}|([^\]\s]+))\]")
 CLOCK_PORT = re.compile(r"^create_clock\s.*\[get_ports\s+(?:\{([^}]*)\}|([^\]\s]+))\]")
+CROSSING = re.compile(r"^crossing (\S+) to (\S+)$")
 ELAPSED = re.compile(r"Elapsed time: (\S+)\[h:\]min:sec\. .*Peak memory: (\d+)KB")
 
 
@@ -30,6 +31,25 @@ def worst_slack(path):
     if not slacks:
         raise ValueError(f"no slack in {path}")
     return min(slacks)
+
+
+def crossing_slacks(path):
+    """Worst slack of each clock pair in a crossing report, None for a pair without a timed path."""
+    slacks = {}
+    pair = None
+    for line in read(path):
+        match = CROSSING.match(line)
+        if match:
+            pair = f"{match.group(1)} to {match.group(2)}"
+            slacks[pair] = None
+            continue
+        match = SLACK.match(line)
+        if match and pair is not None:
+            slack = float(match.group(1))
+            slacks[pair] = slack if slacks[pair] is None else min(slacks[pair], slack)
+    if not slacks:
+        raise ValueError(f"no clock pair in {path}")
+    return slacks
 
 
 def failing_endpoints(path):
@@ -139,6 +159,21 @@ def main():
                       f"{failing} failing endpoints")
                 if slack < 0:
                     failures.append(f"{check} slack at {corner}")
+
+        # Crossing paths between the core and sample clocks at each corner
+        for corner, corner_name in CORNERS.items():
+            slacks = crossing_slacks(os.path.join(args.reports, f"6_signoff_{corner}_crossing.rpt"))
+            untimed = [pair for pair, slack in slacks.items() if slack is None]
+            timed = {pair: slack for pair, slack in slacks.items() if slack is not None}
+            if timed:
+                pair = min(timed, key=timed.get)
+                print(f"pnr: crossings at the {corner_name} corner ({corner}): worst slack {timed[pair]:.1f} ps "
+                      f"({pair}), {len(timed)} of {len(slacks)} clock pairs timed")
+                if timed[pair] < 0:
+                    failures.append(f"crossing slack at {corner}")
+            if untimed:
+                print(f"pnr: no timed crossing path at {corner}: " + ", ".join(untimed))
+                failures.append(f"untimed crossings at {corner}")
 
         # Routing and DRC
         figures = routing(os.path.join(args.reports, "6_signoff_routing.txt"))

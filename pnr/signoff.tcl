@@ -13,6 +13,25 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Worst crossing path each way between the core clock and every sample clock
+foreach corner $::env(CORNERS) {
+  set crossing_report $report_dir/6_signoff_${corner}_crossing.rpt
+  close [open $crossing_report w]
+  foreach clock [all_clocks] {
+    set sample_clock [get_name $clock]
+    if {$sample_clock eq "clk_core"} {
+      continue
+    }
+    foreach {launch capture} [list clk_core $sample_clock $sample_clock clk_core] {
+      set handle [open $crossing_report a]
+      puts $handle "crossing $launch to $capture"
+      close $handle
+      report_checks -path_delay max -corner $corner -from [get_clocks $launch] -to [get_clocks $capture] \
+        -group_path_count 1 -format full_clock_expanded >> $crossing_report
+    }
+  }
+}
+
 # Count signal nets and those without wires
 set signal_nets 0
 set unrouted_nets 0

@@ -8,8 +8,21 @@ create_clock -name clk_core -period $core_period [get_ports clk_core]
 create_clock -name ant0_clk -period $sample_period [get_ports ant0_clk]
 create_clock -name ant1_clk -period $sample_period [get_ports ant1_clk]
 
-# Sample clocks reach the core only through the FIFO synchronizers
-set_clock_groups -asynchronous -group {clk_core} -group {ant0_clk} -group {ant1_clk}
+# Crossing paths
+# Bound every path between the core and a sample clock (each FIFO's synchronizer words and its
+# storage read into the core) to one core period, so that the bits of one word reach the
+# synchronizer within one core edge of each other. The clocks stay out of asynchronous groups, which
+# would cut these bounds, and hold is not checked across.
+foreach antenna {0 1} {
+  foreach {launch capture} [list clk_core ant${antenna}_clk ant${antenna}_clk clk_core] {
+    set_max_delay -ignore_clock_latency $core_period -from [get_clocks $launch] -to [get_clocks $capture]
+    set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
+  }
+}
+
+# Antenna clocks share no path
+set_false_path -from [get_clocks ant0_clk] -to [get_clocks ant1_clk]
+set_false_path -from [get_clocks ant1_clk] -to [get_clocks ant0_clk]
 
 # Resets are timed here, unlike in synthesis, because placement buffers their trees. Each reset
 # is taken as coming from a synchronizer on its own clock outside the block.

@@ -11,8 +11,21 @@ create_clock -name ant1_clk -period $sample_period [get_ports ant1_clk]
 # Keep 50 ps of every core path free, the margin that synthesis must leave for the layout
 set_clock_uncertainty -setup 50 [get_clocks clk_core]
 
-# Sample clocks reach the core only through the FIFO synchronizers
-set_clock_groups -asynchronous -group {clk_core} -group {ant0_clk} -group {ant1_clk}
+# Crossing paths
+# Bound every path between the core and a sample clock (each FIFO's synchronizer words and its
+# storage read into the core) to one core period, so that the bits of one word reach the
+# synchronizer within one core edge of each other. The clocks stay out of asynchronous groups, which
+# would cut these bounds, and hold is not checked across.
+foreach antenna {0 1} {
+  foreach {launch capture} [list clk_core ant${antenna}_clk ant${antenna}_clk clk_core] {
+    set_max_delay -ignore_clock_latency $core_period -from [get_clocks $launch] -to [get_clocks $capture]
+    set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
+  }
+}
+
+# Antenna clocks share no path
+set_false_path -from [get_clocks ant0_clk] -to [get_clocks ant1_clk]
+set_false_path -from [get_clocks ant1_clk] -to [get_clocks ant0_clk]
 
 # Resets are left unbuffered until placement, so only data pins are timed here
 set_false_path -from [get_ports {rst_core_n ant0_rst_n ant1_rst_n}]
