@@ -388,7 +388,8 @@ A capture ends in one of two ways:
 
 * With ``continuous`` clear, it ends when ``length_blocks`` blocks have been
   filled. Every block is full (``valid_bytes`` = 48). A ``length_blocks`` of
-  zero ends the capture at once without a block.
+  zero ends the capture at once without a block. Its start still latches the
+  fields and clears ``blocks_done``, and ``busy`` is never set.
 * Clearing ``arm`` ends any capture, counted or continuous. If the block being
   filled holds at least one sample, it is sent as the last block with
   ``valid_bytes`` equal to the number of bytes that hold a sample (the sample

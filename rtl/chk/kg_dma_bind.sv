@@ -41,13 +41,20 @@ bind kg_dma_ring kg_dma_ring_chk #(
 );
 
 bind kg_raw_capture kg_dma_raw_chk u_dma_raw_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .full_pending(full_pending),
-    .take        (take),
-    .block_valid (block_valid),
-    .valid_bytes (valid_bytes),
-    .source      (source)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .full_pending     (full_pending),
+    .take             (take),
+    .block_valid      (block_valid),
+    .valid_bytes      (valid_bytes),
+    .source           (source),
+    .idle             (state == RAW_IDLE),
+    .arm              (cfg.arm),
+    .arm_seen         (arm_seen),
+    .cfg_continuous   (cfg.continuous),
+    .cfg_length_blocks(cfg.length_blocks),
+    .busy             (status.busy),
+    .blocks_done      (status.blocks_done)
 );
 
 bind kg_dma kg_dma_chk u_dma_chk (

@@ -104,16 +104,20 @@ module kg_raw_capture
 
       unique case (state)
         RAW_IDLE: begin
-          if (cfg.arm && !arm_seen && (cfg.continuous || cfg.length_blocks != '0)) begin
+          if (cfg.arm && !arm_seen) begin
             antenna <= (NUM_ANTENNAS > 1) ? cfg.antenna : '0;
             source <= cfg.source;
             start_sample <= cfg.start_sample;
             length_blocks <= cfg.length_blocks;
             continuous <= cfg.continuous;
             index <= '0;
-            status.busy <= 1'b1;
             status.blocks_done <= '0;
-            state <= RAW_WAIT;
+
+            // End a counted capture of zero blocks at once
+            if (cfg.continuous || cfg.length_blocks != '0) begin
+              status.busy <= 1'b1;
+              state <= RAW_WAIT;
+            end
           end
         end
         RAW_WAIT, RAW_RUN: begin

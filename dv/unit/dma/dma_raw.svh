@@ -180,6 +180,29 @@ if (1) begin : dma_raw
     h.check(int'(h.ring_status[RING_RAW].write_index) == read_index, "extra block after stop");
   endtask
 
+  // Counted capture of zero blocks, which starts and ends at once
+  task automatic zero_length(raw_source_e source, int antenna);
+    longint start;
+    int captured_antenna;
+    captured_antenna = (NUM_ANTENNAS > 1) ? antenna : 0;
+    start = longint'(h.sample_now) + 20;
+    $display("dma_raw: zero length after a capture of %0d blocks", h.raw_status.blocks_done);
+    h.check(h.raw_status.blocks_done != 0, "no block counted before the zero-length capture");
+    arm(source, antenna, start, 0, 1'b0);
+    repeat (50) @(posedge h.clk);
+    h.check(h.raw_status.blocks_done == 0, $sformatf("blocks_done %0d after a zero-length start",
+                                                      h.raw_status.blocks_done));
+    h.check(!h.raw_status.busy, "zero-length capture busy");
+
+    // Peek at the latched fields, since a capture without blocks shows them nowhere else
+    h.check(h.dut.u_raw_capture.source == source && int'(h.dut.u_raw_capture.antenna) == captured_antenna &&
+                longint'(h.dut.u_raw_capture.start_sample) == start && h.dut.u_raw_capture.length_blocks == 0 &&
+                !h.dut.u_raw_capture.continuous, "zero-length capture did not latch its fields");
+    repeat (2 * per_block(source) * step_of(source) * CYCLES_PER_SAMPLE) @(posedge h.clk);
+    h.check(!h.raw_status.busy && h.raw_status.blocks_done == 0, "zero-length capture still running");
+    h.check(int'(h.ring_status[RING_RAW].write_index) == read_index, "zero length made a block");
+  endtask
+
   initial if (selected) begin
     entry_t block;
     if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "amber";
@@ -206,11 +229,9 @@ if (1) begin : dma_raw
     continuous_stop(RAW_SOURCE_FIFO, 1, 0);
     disarm();
 
-    // A zero length captures nothing
-    $display("dma_raw: zero length");
-    arm(RAW_SOURCE_FIFO, 0, 0, 0, 1'b0);
-    repeat (200 * CYCLES_PER_SAMPLE) @(posedge h.clk);
-    h.check(!h.raw_status.busy && int'(h.ring_status[RING_RAW].write_index) == read_index, "zero length made a block");
+    // Start a zero length after a finished capture
+    counted(RAW_SOURCE_FIFO, 0, 1);
+    zero_length(RAW_SOURCE_DECIM, 1);
     disarm();
 
     // Clearing arm before the start sample writes nothing
