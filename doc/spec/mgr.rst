@@ -449,7 +449,8 @@ notch event is never dropped at its holding register, because the manager takes 
 register is full, and the event waits in its source. Each ``notch.drop`` pulse, which marks a notch
 event that the front end dropped at its own queue, also adds one to the count. Up to four drops can
 be counted in one cycle. ``status.event_valid`` and ``status.event_head`` show the oldest event in
-the same cycle, and ``event_pop`` drops it.
+the same cycle, and ``event_pop`` drops it. While the queue is empty, every bit of
+``status.event_head`` is zero.
 
 A notch event is put into the host format as it enters the queue. ``channel`` bit 0 holds the unit
 and bit 1 the antenna, ``gen`` bit 0 holds the new state (1 when the unit starts to notch),

@@ -33,7 +33,9 @@ bind kg_chan_mgr kg_mgr_chk u_mgr_chk (
     .window_changed (window_changed),
     .notch_valid    (notch.valid),
     .notch_ready    (notch.ready),
-    .notch_data     (notch.event_data)
+    .notch_data     (notch.event_data),
+    .event_valid    (status.event_valid),
+    .event_head     (status.event_head)
 );
 
 bind kg_mgr_cmd kg_mgr_cmd_chk #(

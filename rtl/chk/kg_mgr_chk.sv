@@ -36,7 +36,9 @@ module kg_mgr_chk
     input logic                                 window_changed,
     input logic                                 notch_valid,
     input logic                                 notch_ready,
-    input notch_event_t                         notch_data
+    input notch_event_t                         notch_data,
+    input logic                                 event_valid,
+    input mgr_event_t                           event_head
 );
 
   localparam int WAIT_W = $clog2(NUM_CHANNELS + 1);
@@ -127,6 +129,13 @@ module kg_mgr_chk
         retries
     ));
   end
+
+  // Event window reads zero while the queue is empty
+  a_event_head_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !event_valid |-> event_head == '0);
+
+  c_event_queue_emptied :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(event_valid));
 
   // Loss events are always taken
   a_loss_taken :

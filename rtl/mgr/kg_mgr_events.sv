@@ -127,6 +127,8 @@ module kg_mgr_events
   end
 
   // Queue to the host
+  mgr_event_t queue_head;
+
   kg_sync_fifo #(
       .WIDTH($bits(mgr_event_t)),
       .DEPTH(DEPTH)
@@ -138,9 +140,12 @@ module kg_mgr_events
       .push_data (push_data),
       .pop_valid (head_valid),
       .pop_ready (pop),
-      .pop_data  (head),
+      .pop_data  (queue_head),
       .level     (level)
   );
+
+  // Show zero while the queue is empty, because its storage has no reset
+  assign head = head_valid ? queue_head : '0;
 
   // Count drops, the front end's own notch drops included
   logic [2:0] drops;

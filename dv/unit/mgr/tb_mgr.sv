@@ -1707,6 +1707,75 @@ module tb_mgr;
     check(notch_alone == 0, $sformatf("%0d notch pulses without an event pulse", notch_alone));
   endtask
 
+  // Test: the event window reads zero whenever the queue is empty
+  bit window_watch = 1'b0;
+  int window_stale = 0;
+
+  always @(negedge clk) begin
+    if (window_watch && rst_n && !status.event_valid && status.event_head !== '0) window_stale++;
+  end
+
+  function automatic acq_result_t random_result(acq_job_t job);
+    acq_result_t result;
+    logic [$bits(acq_result_t)-1:0] bits;
+    bits = '0;
+    repeat (($bits(acq_result_t) + 31) / 32) bits = {bits, 32'($urandom())};
+    result = acq_result_t'(bits);
+    result.job = job;
+    result.pass = 1'b0;
+    return result;
+  endfunction
+
+  task automatic test_event_window();
+    acq_job_t job;
+    acq_result_t result;
+    notch_event_t notch_data;
+    mgr_event_t expected[$];
+    mgr_event_t entry;
+
+    $display("%s: window after a reset from random storage", name);
+    check(!status.event_valid, "event in the window after reset");
+    check(status.event_head === '0, $sformatf("event head %h with the queue empty after reset", status.event_head));
+    window_watch = 1'b1;
+    wait_cycles(20);
+
+    for (int round = 0; round < 3; round++) begin
+      int count;
+      count = 4 - round;
+      $display("%s: round %0d, %0d results and notch events through the queue", name, round, count);
+      expected.delete();
+      for (int k = 0; k < count; k++) begin
+        if ((k + round) % 2 == 0) begin
+          job = random_job();
+          job.handoff = 1'b0;
+          result = random_result(job);
+          send_result(result);
+          entry = '0;
+          entry.kind = MGR_EVENT_RESULT;
+          entry.channel = job.channel;
+          entry.gen = job.gen;
+          entry.result = result;
+        end else begin
+          notch_data = random_notch();
+          send_notch(notch_data);
+          entry = notch_host_event(notch_data);
+        end
+        expected.push_back(entry);
+        wait_cycles(4);
+      end
+      foreach (expected[k]) expect_event(expected[k], $sformatf("round %0d event %0d", round, k));
+      wait_cycles(2);
+      check(!status.event_valid, $sformatf("round %0d: event left after the last pop", round));
+      check(status.event_head === '0, $sformatf("round %0d: event head %h after the last pop", round,
+                                                 status.event_head));
+      wait_cycles(10);
+    end
+
+    window_watch = 1'b0;
+    check(window_stale == 0, $sformatf("event head nonzero in %0d cycles with the queue empty", window_stale));
+    check(status.event_drop_count == '0, "events dropped");
+  endtask
+
   initial begin
     int unsigned seed;
     string seed_name;
@@ -1764,6 +1833,7 @@ module tb_mgr;
       "mgr_reset": test_reset();
       "mgr_credit_full": test_credit_full();
       "mgr_notch_event": test_notch_event();
+      "mgr_event_window": test_event_window();
       default: check(1'b0, $sformatf("unknown test '%s'", name));
     endcase
     if (name == "mgr_result_handoff") check(status.event_drop_count == '0, "no event dropped");

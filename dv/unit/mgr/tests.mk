@@ -67,3 +67,7 @@ mgr_reacq_retry_SEEDS := amber birch
 TESTS += mgr_notch_event
 mgr_notch_event_BENCH := mgr
 mgr_notch_event_SEEDS := amber
+
+TESTS += mgr_event_window
+mgr_event_window_BENCH := mgr
+mgr_event_window_SEEDS := amber birch
