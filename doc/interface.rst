@@ -43,7 +43,9 @@ follows.
 
 A flush request stays up until the other side of the FIFO has emptied its pointer and acknowledged
 through the synchronizers, so a reset of a single cycle on either side is handled in full. No sample
-that was in a FIFO when its flush started is ever delivered.
+that was in a FIFO when its flush started is ever delivered. The flush of an antenna reset starts
+when the core side sees its request, up to three core cycles after the antenna clock edge that
+samples the reset. A sample popped before then is delivered.
 
 Survey top ports
 ================

@@ -12,7 +12,10 @@ abc pdr
 [script]
 depth4: read_slang -G DEPTH=4 -G WIDTH=1 kg_sync_2ff.sv kg_async_fifo.sv kg_async_fifo_formal.sv --top kg_async_fifo_formal
 depth4: prep -top kg_async_fifo_formal
-flush: read_slang -G DEPTH=4 -G RD_EDGES_MIN=6 -G RD_EDGES_MAX=10 -G READ_EDGES=2 kg_sync_2ff.sv kg_async_fifo.sv kg_async_fifo_flush_formal.sv --top kg_async_fifo_flush_formal
+flush: read_slang -G DEPTH=4 -G RD_EDGES_MIN=6 -G RD_EDGES_MAX=10 -G READ_EDGES=2 kg_sync_2ff_skew.sv kg_async_fifo.sv kg_async_fifo_flush_formal.sv --top kg_async_fifo_flush_formal
+# Choose the late bits of both synchronizer words freely on every edge
+flush: cutpoint kg_async_fifo_flush_formal/w:u_fifo.u_sync_to_read.late kg_async_fifo_flush_formal/w:u_fifo.u_sync_to_write.late
+flush: select -assert-count 2 t:$anyseq
 flush: prep -top kg_async_fifo_flush_formal
 # Make each gated clock of the flush harness an enable of the global clock, and let each side
 # settle in any cycle
@@ -26,5 +29,6 @@ flush: cutpoint kg_async_fifo_flush_formal/w:u_fifo.rd_settled kg_async_fifo_flu
 [files]
 ../rtl/common/kg_sync_2ff.sv
 ../rtl/common/kg_async_fifo.sv
+kg_sync_2ff_skew.sv
 kg_async_fifo_formal.sv
 kg_async_fifo_flush_formal.sv

@@ -38,12 +38,15 @@ module kg_async_fifo_flush_formal #(
   logic               pick;
   logic [COUNT_W-1:0] write_count;
   logic [COUNT_W-1:0] read_count;
+  logic               offered_in_reset;
   logic               watch_armed = 1'b0;
+  logic               watch_in_reset;
   logic [COUNT_W-1:0] watch_index;
   logic               watch_flushed = 1'b0;
   logic               watch_old = 1'b0;
   logic               watch_read = 1'b0;
   logic [EDGES_W-1:0] rd_edges = '0;
+  logic [LEVEL_W+2:0] write_word_before;
 
   // Gate one global clock into the two FIFO clocks
   // The script turns each gate into a clock enable, so a step of the proof is one clock event:
@@ -103,13 +106,27 @@ module kg_async_fifo_flush_formal #(
     if (!wr_started || !rd_started) assume (!wr_rst_n && !rd_rst_n);
   end
 
+  // Keep each late bit of the word sent to the write side within one read clock period
+  // A late bit takes its value of the previous write edge, which must also be its value now or just
+  // before the latest read edge. A late bit of the other word is at most one read edge late anyway.
+  always_ff @(posedge rd_clk) begin
+    write_word_before <= {u_fifo.rd_gray, u_fifo.rd_flushing, u_fifo.rd_request, u_fifo.rd_peer_request};
+  end
+
+  always_comb begin
+    assume ((u_fifo.u_sync_to_write.late & (u_fifo.u_sync_to_write.d_before ^ u_fifo.u_sync_to_write.d) &
+             (u_fifo.u_sync_to_write.d_before ^ write_word_before)) == '0);
+  end
+
   // Mark the followed write with a one and every other write with a zero
   // The FIFO never looks at its data, so one marked word stands for any word. Storage
-  // starts at zero for the same reason, so a one read back is the followed write.
-  assign write   = wr_rst_n && !u_fifo.wr_busy && wr_valid && !u_fifo.wr_full;
-  assign read    = rd_rst_n && rd_pop && rd_level != '0;
-  assign pick    = write && watch && !watch_armed;
-  assign wr_data = pick;
+  // starts at zero for the same reason, so a one read back is the followed write. The
+  // followed word may also be one offered in a reset cycle, which must never be stored.
+  assign write            = wr_rst_n && !u_fifo.wr_busy && wr_valid && !u_fifo.wr_full;
+  assign offered_in_reset = !wr_rst_n && wr_valid;
+  assign read             = rd_rst_n && rd_pop && rd_level != '0;
+  assign pick             = (write || offered_in_reset) && watch && !watch_armed;
+  assign wr_data          = pick;
 
   always_comb begin
     if (!wr_started) begin
@@ -137,8 +154,10 @@ module kg_async_fifo_flush_formal #(
       watch_armed   <= 1'b0;
       watch_flushed <= 1'b0;
     end else if (pick) begin
-      watch_armed <= 1'b1;
-      watch_index <= write_count;
+      watch_armed    <= 1'b1;
+      watch_in_reset <= !wr_rst_n;
+      watch_flushed  <= !wr_rst_n;
+      watch_index    <= write_count;
     end else if (watch_armed && (!wr_rst_n || u_fifo.wr_busy)) begin
       watch_flushed <= 1'b1;
     end
@@ -157,24 +176,30 @@ module kg_async_fifo_flush_formal #(
   end
 
   // Check place, loss and duplication of the followed write
-  // The pointer and storage checks are invariants that help the prover.
+  // The pointer and storage checks are invariants that help the prover. A pointer holds its value
+  // in the first reset cycle, so it is checked outside a flush.
   always_comb begin
     if (rd_started && wr_started) begin
-      if (wr_rst_n) begin
+      if (wr_rst_n && !u_fifo.wr_busy) begin
         a_write_pointer : assert (u_fifo.wr_pointer == write_count[LEVEL_W-1:0]);
       end
-      if (rd_rst_n) begin
+      if (rd_rst_n && !rd_busy) begin
         a_read_pointer : assert (u_fifo.rd_pointer == read_count[LEVEL_W-1:0]);
       end
-      if (wr_tick && pick && !rd_busy) begin
+      if (rd_rst_n) begin
+        a_level_bound : assert (rd_level <= LEVEL_W'(DEPTH));
+      end
+      if (wr_tick && write && pick && !rd_busy) begin
         a_read_behind : assert (COUNT_W'(write_count - read_count) <= COUNT_W'(DEPTH));
       end
       if (rd_tick && read && rd_data) begin
+        a_watch_taken : assert (!watch_in_reset);
         a_watch_place : assert (watch_armed && read_count == watch_index);
         a_watch_once : assert (!watch_read);
         a_watch_not_old : assert (!watch_old);
       end
-      if (rd_tick && read && watch_armed && !watch_flushed && !watch_read && read_count == watch_index) begin
+      if (rd_tick && read && watch_armed && !watch_in_reset && !watch_flushed && !watch_read &&
+          read_count == watch_index) begin
         a_watch_present : assert (rd_data);
       end
     end
@@ -183,7 +208,7 @@ module kg_async_fifo_flush_formal #(
   for (genvar index = 0; index < DEPTH; index++) begin : g_slot
     always_comb begin
       if (rd_started && wr_started && u_fifo.storage[index]) begin
-        a_marked_slot : assert (watch_armed && ADDR_W'(index) == watch_index[ADDR_W-1:0]);
+        a_marked_slot : assert (watch_armed && !watch_in_reset && ADDR_W'(index) == watch_index[ADDR_W-1:0]);
       end
     end
   end

@@ -63,7 +63,7 @@ module kg_async_fifo_formal #(
   end
 
   // Count writes taken and reads made
-  assign write = wr_valid && !u_fifo.wr_full && !u_fifo.wr_busy;
+  assign write = wr_rst_n && wr_valid && !u_fifo.wr_full && !u_fifo.wr_busy;
   assign read  = rd_pop && rd_level != '0;
 
   always_ff @(posedge wr_clk) begin
@@ -98,8 +98,12 @@ module kg_async_fifo_formal #(
     if (wr_rst_n && rd_rst_n) begin
       a_level_bound : assert (rd_level <= LEVEL_W'(DEPTH));
       a_read_after_write : assert (COUNT_W'(write_count - read_count) <= COUNT_W'(DEPTH));
-      a_write_pointer : assert (u_fifo.wr_pointer == write_count[LEVEL_W-1:0]);
-      a_read_pointer : assert (u_fifo.rd_pointer == read_count[LEVEL_W-1:0]);
+      if (!u_fifo.wr_busy) begin
+        a_write_pointer : assert (u_fifo.wr_pointer == write_count[LEVEL_W-1:0]);
+      end
+      if (!rd_busy) begin
+        a_read_pointer : assert (u_fifo.rd_pointer == read_count[LEVEL_W-1:0]);
+      end
       if (watch_armed && !watch_read) begin
         a_watch_held :
         assert (COUNT_W'(watch_index - read_count) < COUNT_W'(write_count - read_count));

@@ -199,6 +199,17 @@ this holds, and ``kg_async_fifo_chk`` asserts it (``a_clock_ratio``) in every
 write period that starts while the write side is busy. A sample clock may stop
 while its FIFO is idle.
 
+A side clears its pointer one clock edge after its request or flush flag
+rises, so the first cycle of a reset leaves the pointer as it was, and a
+sample offered in a reset cycle is never written. The clear is not a Gray step
+and crosses in the same synchronizer word as the request, so the other side
+sees the request no later than the cleared pointer. The write side is busy
+from the edge at which it sees either the read side's request or its flush
+flag, because the two rise together but can be captured on different edges.
+This holds while the bits of each synchronizer word arrive within one core
+clock period of each other, which is why the crossing paths must be
+constrained to that skew.
+
 A read-side flush that comes while the request is up is merged into it, and
 the request is held while ``rd_flush`` stays high. A flush that comes after the
 request has dropped stays pending until the acknowledgment is seen low while

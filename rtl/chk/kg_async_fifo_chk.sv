@@ -34,19 +34,34 @@ module kg_async_fifo_chk #(
     input logic [  WIDTH-1:0] rd_data
 );
 
-  // Keep each Gray pointer in step with its count
+  function automatic logic [LEVEL_W-1:0] to_gray(input logic [LEVEL_W-1:0] value);
+    return value ^ (value >> 1);
+  endfunction
+
+  // Keep each Gray pointer in step with its count outside a flush
+  // A pointer holds its value in the first reset cycle, so it is checked once the flush has cleared it.
   a_wr_gray :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_gray == (wr_pointer ^ (wr_pointer >> 1)));
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) !wr_busy |-> wr_gray == (wr_pointer ^ (wr_pointer >> 1)));
 
   a_rd_gray :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_gray == (rd_pointer ^ (rd_pointer >> 1)));
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) !rd_busy |-> rd_gray == (rd_pointer ^ (rd_pointer >> 1)));
 
   // Hold pointers at zero through a flush
   a_wr_flush_zero :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_rst_n && wr_busy |=> wr_pointer == '0);
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_rst_n && wr_busy |=> wr_pointer == '0 && wr_gray == '0);
 
   a_rd_flush_zero :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_rst_n && rd_busy |=> rd_pointer == '0);
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_rst_n && rd_busy |=> rd_pointer == '0 && rd_gray == '0);
+
+  // Step each Gray pointer by one, and clear it only after the flush flag that masks the clear was sent
+  // Reset cycles are checked too, because the first one must leave the pointer alone.
+  a_wr_gray_step :
+  assert property (@(posedge wr_clk) !wr_busy |=>
+      wr_gray == $past(wr_gray) || wr_gray == to_gray($past(wr_pointer) + 1'b1));
+
+  a_rd_gray_step :
+  assert property (@(posedge rd_clk) !rd_busy |=>
+      rd_gray == $past(rd_gray) || rd_gray == to_gray($past(rd_pointer) + 1'b1));
 
   // Hold a request until it is acknowledged after the settling time
   a_wr_request_held :
@@ -110,10 +125,10 @@ module kg_async_fifo_chk #(
 
   // Keep each pointer equal to its side's count since the last flush
   a_wr_pointer_count :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_pointer == write_count);
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) !wr_busy |-> wr_pointer == write_count);
 
   a_rd_pointer_count :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_pointer == read_count);
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) !rd_busy |-> rd_pointer == read_count);
 
   // Read every write once, in order and unchanged
   a_copy_order :

@@ -56,6 +56,7 @@ module kg_async_fifo #(
   logic                       wr_peer_flushing;
   logic                       wr_peer_acknowledge;
   logic                       wr_full;
+  logic                       wr_write;
   logic                       wr_overflow_toggle;
 
   // Read side state
@@ -99,9 +100,12 @@ module kg_async_fifo #(
   );
 
   // Write side
-  assign wr_busy    = wr_request | wr_peer_flushing | wr_peer_acknowledge;
+  // The read side's request and flush flag rise together but can be captured on different edges,
+  // so either one makes the write side busy before it echoes the request.
+  assign wr_busy    = wr_request | wr_peer_flushing | wr_peer_request | wr_peer_acknowledge;
   assign wr_full    = wr_gray == {~wr_rd_gray[LEVEL_W-1-:2], wr_rd_gray[LEVEL_W-3:0]};
   assign wr_settled = wr_settle_count == WR_SETTLE_W'(WR_SETTLE);
+  assign wr_write   = wr_rst_n && !wr_busy && wr_valid && !wr_full;
 
   // Request a flush from reset until the read side answers
   // An acknowledgment is taken only once the side has settled, because until then the read side may
@@ -117,16 +121,22 @@ module kg_async_fifo #(
     end
   end
 
+  // Clear the pointer only once the request is on its way
+  // The clear is not a Gray step and crosses in the same synchronizer word as the request, so it
+  // waits one edge after the request rises. The read side then sees the request no later than the
+  // new pointer while the bits of the word arrive within one read clock period of each other.
   always_ff @(posedge wr_clk) begin
     if (!wr_rst_n) begin
-      wr_pointer         <= '0;
-      wr_gray            <= '0;
       wr_overflow_toggle <= 1'b0;
+      if (wr_request) begin
+        wr_pointer <= '0;
+        wr_gray    <= '0;
+      end
     end else begin
       if (wr_busy) begin
         wr_pointer <= '0;
         wr_gray    <= '0;
-      end else if (wr_valid && !wr_full) begin
+      end else if (wr_write) begin
         wr_pointer <= wr_pointer + 1'b1;
         wr_gray    <= to_gray(wr_pointer + 1'b1);
       end
@@ -136,7 +146,7 @@ module kg_async_fifo #(
   end
 
   always_ff @(posedge wr_clk) begin
-    if (!wr_busy && wr_valid && !wr_full) storage[wr_pointer[ADDR_W-1:0]] <= wr_data;
+    if (wr_write) storage[wr_pointer[ADDR_W-1:0]] <= wr_data;
   end
 
   // Read side
@@ -181,10 +191,13 @@ module kg_async_fifo #(
     end
   end
 
+  // Clear the pointer one edge after the flush flag rises, as on the write side
   always_ff @(posedge rd_clk) begin
     if (!rd_rst_n) begin
-      rd_pointer <= '0;
-      rd_gray    <= '0;
+      if (rd_flushing) begin
+        rd_pointer <= '0;
+        rd_gray    <= '0;
+      end
     end else if (rd_busy) begin
       rd_pointer <= '0;
       rd_gray    <= '0;

@@ -1,0 +1,9 @@
+BENCHES += afifo
+afifo_FILES := dv/unit/afifo/afifo.f
+afifo_TOP := tb_afifo
+afifo_BUILDS := survey lite
+afifo_RANDOM_INIT := kg_async_fifo
+
+TESTS += afifo_reset_skew
+afifo_reset_skew_BENCH := afifo
+afifo_reset_skew_SEEDS := amber birch
