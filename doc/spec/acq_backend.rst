@@ -226,8 +226,9 @@ counts them. At the end of the job a restoring shift-and-subtract divider
 gives mean = ⌊sum / count⌋ in 56 cycles (0 when the count is 0). With peak1
 and peak2 the powers of entries 0 and 1 (0 when empty) and the thresholds t1
 and t2 of the last pass in unsigned 8.8 format, the job passes when
-peak1·256 ≥ t1·mean and peak1·256 ≥ t2·peak2. Each product is formed from two
-16 × 16 multiplies.
+peak1·256 ≥ t1·mean and peak1·256 ≥ t2·peak2. The product t1·mean is built up
+by shift and add from the last 32 quotient bits as the divider gives them, and
+t2·peak2 is formed from two 16 × 16 multiplies.
 
 Result
 ~~~~~~

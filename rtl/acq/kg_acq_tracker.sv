@@ -250,11 +250,9 @@ module kg_acq_tracker
     end
   end
 
-  // Ratio tests with split multiplies
+  // Ratio tests
   logic [ACQ_POWER_W-1:0] peak1;
   logic [ACQ_POWER_W-1:0] peak2;
-  logic [ACQ_THRESHOLD_W+HALF_W-1:0] mean_low;
-  logic [ACQ_THRESHOLD_W+HALF_W-1:0] mean_high;
   logic [ACQ_THRESHOLD_W+HALF_W-1:0] peak_low;
   logic [ACQ_THRESHOLD_W+HALF_W-1:0] peak_high;
   logic [PRODUCT_W-1:0] noise_bound;
@@ -280,15 +278,28 @@ module kg_acq_tracker
     peak2_q <= peak2;
   end
 
+  // Form t1 x mean by shift and add while the divider runs, because a 16 x 32 multiply in one cycle
+  // misses the core clock. Each quotient bit is in mean[0] a cycle after its step, and only the last
+  // 32 make up the mean, so the sum starts in the step with 31 steps left.
+  logic accumulate_mean;
+
+  assign accumulate_mean = (state == TRACK_DIVIDE && steps_left <= STEP_W'(ACQ_POWER_W - 1)) ||
+      state == TRACK_MULTIPLY;
+
+  always_ff @(posedge clk) begin
+    if (state == TRACK_RUN) begin
+      noise_bound <= '0;
+    end else if (accumulate_mean) begin
+      noise_bound <= (noise_bound << 1) + (mean[0] ? PRODUCT_W'(t1_q) : '0);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state == TRACK_MULTIPLY) begin
-      mean_low  <= t1_q * mean[HALF_W-1:0];
-      mean_high <= t1_q * mean[ACQ_POWER_W-1:HALF_W];
       peak_low  <= t2_q * peak2_q[HALF_W-1:0];
       peak_high <= t2_q * peak2_q[ACQ_POWER_W-1:HALF_W];
     end
     if (state == TRACK_ADD) begin
-      noise_bound  <= (PRODUCT_W'(mean_high) << HALF_W) + PRODUCT_W'(mean_low);
       second_bound <= (PRODUCT_W'(peak_high) << HALF_W) + PRODUCT_W'(peak_low);
     end
     if (state == TRACK_COMPARE) begin
