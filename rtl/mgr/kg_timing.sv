@@ -19,7 +19,8 @@ module kg_timing
 
   localparam int CYCLE_W = CYCLE_IN_SLOT_W;
   localparam int CORR_W = 16;
-  localparam int STEP_W = 34;
+  localparam int LOW_W = SAMPLE_N_W / 2;
+  localparam int HIGH_W = SAMPLE_N_W - LOW_W;
   localparam int RECIP_SHIFT = 16;
   localparam int RECIP = ((1 << RECIP_SHIFT) + CYCLES_PER_SAMPLE - 1) / CYCLES_PER_SAMPLE;
 
@@ -58,7 +59,10 @@ module kg_timing
   stamp_t last_pulse;
   logic fire;
   logic [15:0] width_left;
-  logic signed [STEP_W-1:0] advance;
+  sample_n_t period_samples;
+  sample_n_t step_extended;
+  logic [LOW_W+1:0] low_sum;
+  logic [HIGH_W-1:0] high_addend;
   logic [CYCLE_W:0] cycle_sum;
   logic cycle_carry;
   logic pending_ahead;
@@ -146,6 +150,9 @@ module kg_timing
   assign cycle_sum = {1'b0, last_pulse.cycle} + {1'b0, step_cycles};
   assign cycle_carry = (cycle_sum >= (CYCLE_W + 1)'(CYCLES_PER_SAMPLE));
 
+  assign period_samples = SAMPLE_N_W'(period);
+  assign step_extended = {{(SAMPLE_N_W - CORR_W) {step_samples[CORR_W-1]}}, step_samples};
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= PPS_OFF;
@@ -181,7 +188,8 @@ module kg_timing
       step_cycles  <= '0;
       next_pulse   <= '0;
       last_pulse   <= '0;
-      advance      <= '0;
+      low_sum      <= '0;
+      high_addend  <= '0;
     end else begin
       case (state)
         PPS_START: begin
@@ -206,16 +214,21 @@ module kg_timing
           end
         end
         PPS_STEP: begin
-          next_pulse.sample_n <= last_pulse.sample_n + {{(SAMPLE_N_W - STEP_W) {advance[STEP_W-1]}}, advance};
+          next_pulse.sample_n <= {
+            last_pulse.sample_n[SAMPLE_N_W-1:LOW_W] + high_addend + HIGH_W'(low_sum[LOW_W+1:LOW_W]),
+            low_sum[LOW_W-1:0]
+          };
           next_pulse.cycle    <= cycle_carry ? CYCLE_W'(cycle_sum - (CYCLE_W + 1)'(CYCLES_PER_SAMPLE)) :
               CYCLE_W'(cycle_sum);
         end
         default:   ;
       endcase
 
-      // Add the samples to the next pulse in the cycle before the step
-      advance <= STEP_W'({1'b0, period}) + {{(STEP_W - CORR_W) {step_samples[CORR_W-1]}}, step_samples} +
-          STEP_W'(cycle_carry);
+      // Add the low half of the next pulse time in the cycle before the step, and leave the step
+      // only the high half, because the whole 48-bit add in one cycle misses the core clock
+      low_sum <= {2'b00, last_pulse.sample_n[LOW_W-1:0]} + {2'b00, period_samples[LOW_W-1:0]} +
+          {2'b00, step_extended[LOW_W-1:0]} + (LOW_W + 2)'(cycle_carry);
+      high_addend <= period_samples[SAMPLE_N_W-1:LOW_W] + step_extended[SAMPLE_N_W-1:LOW_W];
     end
   end
 
