@@ -67,10 +67,21 @@ read -r wall cpu < <(tail -n 1 "$times" 2> /dev/null | awk '{ printf "%.0f %.0f\
 echo "${wall:-0} ${cpu:-0}" > "$times"
 spent="${wall:-0} s wall, ${cpu:-0} s cpu"
 
-# Pass needs exit 0 and a closing count with no failure
-if [ "$status" -eq 0 ] && grep -Eq "^${test_name}: [1-9][0-9]* passed, 0 failed\s*$" "$log"; then
+# Count failed assertions and error messages, because +verilator+error+limit lets a Verilator run go on past them
+# and exit 0. The "Verilog $stop" line that repeats an error stopping the run is left out
+case $simulator in
+  poppy) error_pattern='^(ERROR|FATAL): [^ ]+:[0-9]+: ' ;;
+  verilator) error_pattern='^(\[[^]]*\] )?%(Error|Fatal): ' ;;
+  *) error_pattern='^(ERROR|FATAL|%Error|%Fatal)' ;;
+esac
+errors=$(grep -E "$error_pattern" "$log" | grep -cv ': Verilog \$stop$')
+
+# Pass needs exit 0, no assertion or error message and a closing count with no failure
+if [ "$status" -eq 0 ] && [ "$errors" -eq 0 ] && grep -Eq "^${test_name}: [1-9][0-9]* passed, 0 failed\s*$" "$log"; then
   echo "PASS $test_name $build $seed_name $simulator in $spent"
 else
   tail -n 20 "$log"
-  echo "FAIL $test_name $build $seed_name $simulator in $spent"
+  noun=messages
+  [ "$errors" -eq 1 ] && noun=message
+  echo "FAIL $test_name $build $seed_name $simulator in $spent, $errors assertion or error $noun"
 fi
