@@ -37,6 +37,17 @@ run_bench = $($(call field,1,$(1))_BENCH).$(call field,2,$(1)).$(call field,4,$(
 
 reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
 
+# Known-issue marks of test $(1), the lines of known.txt: test, test.simulator, test.build and test.build.simulator
+known_marks = $(if $($(1)_KNOWN),$(1)) $(foreach m,$(SIMULATORS),$(if $($(1)_KNOWN_$(m)),$(1).$(m))) \
+  $(addprefix $(1).,$($(1)_KNOWN_BUILDS)) \
+  $(foreach m,$(SIMULATORS),$(addsuffix .$(m),$(addprefix $(1).,$($(1)_KNOWN_BUILDS_$(m)))))
+
+# Show the marks in list-tests, all for a mark without build or simulator
+comma := ,
+empty :=
+space := $(empty) $(empty)
+known_scope = $(subst $(space),$(comma),$(strip $(patsubst $(1),all,$(patsubst $(1).%,%,$(call known_marks,$(1))))))
+
 CI_TESTS := $(foreach t,$(TESTS),$(if $($(t)_LONG),,$(t)))
 LONG_TESTS := $(foreach t,$(TESTS),$(if $($(t)_LONG),$(t)))
 CI_RUNS := $(foreach t,$(CI_TESTS),$(call ci_run_names,$(t),$($(t)_SEEDS)))
@@ -70,7 +81,7 @@ ci:
 	@+$(call timed_step,formal)
 
 list-tests:
-	@$(foreach t,$(TESTS),echo "$(t) bench=$($(t)_BENCH) builds=$(call test_builds,$(t)) seeds=$($(t)_SEEDS)$(if $($(t)_LONG_SEEDS), long-seeds=$($(t)_LONG_SEEDS))$(foreach m,$(SIMULATORS),$(if $(or $($(t)_CI_BUILDS_$(m)),$($($(t)_BENCH)_CI_BUILDS_$(m))), ci-builds-$(m)=$(or $(call ci_builds,$(t),$(m)),none)))$(foreach m,$(SIMULATORS),$(if $($(t)_CI_SEEDS_$(m)), ci-seeds-$(m)=$(call ci_seeds,$(t),$($(t)_SEEDS),$(m))))$(if $($(t)_LONG), long)$(if $($(t)_KNOWN), known-issue)";)
+	@$(foreach t,$(TESTS),echo "$(t) bench=$($(t)_BENCH) builds=$(call test_builds,$(t)) seeds=$($(t)_SEEDS)$(if $($(t)_LONG_SEEDS), long-seeds=$($(t)_LONG_SEEDS))$(foreach m,$(SIMULATORS),$(if $(or $($(t)_CI_BUILDS_$(m)),$($($(t)_BENCH)_CI_BUILDS_$(m))), ci-builds-$(m)=$(or $(call ci_builds,$(t),$(m)),none)))$(foreach m,$(SIMULATORS),$(if $($(t)_CI_SEEDS_$(m)), ci-seeds-$(m)=$(call ci_seeds,$(t),$($(t)_SEEDS),$(m))))$(if $($(t)_LONG), long)$(if $(strip $(call known_marks,$(t))), known-issue=$(call known_scope,$(t)))";)
 
 # Build each testbench once per build and simulator
 benches: $(addprefix $(OUT)/bench/,$(addsuffix /status,$(ALL_BENCHES)))
@@ -92,7 +103,7 @@ $(OUT)/runs/%.result:
 	  "$(subst %,$(call field,2,$*),$($(call field,1,$*)_FLAGS)) $($(call field,1,$*)_FLAGS_$(call field,4,$*))" | tee $@.tmp; \
 	  tail -n 1 $@.tmp > $@; rm -f $@.tmp
 
-# Summarize runs; a registered known issue fails without failing the target
+# Summarize runs. A failed run that a known-issue mark covers is reported without failing the target
 define summarize
 	@pass=0; fail=0; known=0; \
 	for r in $(1); do \
@@ -100,8 +111,9 @@ define summarize
 	  test_name=$${r%%.*}; \
 	  case "$$line" in \
 	    PASS*) pass=$$((pass+1)) ;; \
-	    *) simulator=$${r##*.}; \
-	       if grep -qx -e "$$test_name" -e "$$test_name.$$simulator" $(OUT)/known.txt 2>/dev/null; then \
+	    *) simulator=$${r##*.}; build=$${r#*.}; build=$${build%%.*}; \
+	       if grep -qxF -e "$$test_name" -e "$$test_name.$$simulator" -e "$$test_name.$$build" \
+	         -e "$$test_name.$$build.$$simulator" $(OUT)/known.txt 2>/dev/null; then \
 	         known=$$((known+1)); echo "KNOWN ISSUE $$r"; \
 	       else fail=$$((fail+1)); echo "FAILED $$r"; fi ;; \
 	  esac; \
@@ -119,8 +131,7 @@ add_times = cat /dev/null $(2) 2> /dev/null | \
 
 $(OUT)/known.txt: FORCE
 	@mkdir -p $(@D)
-	@printf '%s\n' $(foreach t,$(TESTS),$(if $($(t)_KNOWN),$(t)) \
-	  $(foreach m,$(SIMULATORS),$(if $($(t)_KNOWN_$(m)),$(t).$(m)))) > $@
+	@printf '%s\n' $(foreach t,$(TESTS),$(call known_marks,$(t))) > $@
 FORCE:
 
 # Runs are asked for in reverse, so the top level, registered last and slowest to build, starts first

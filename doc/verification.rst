@@ -8,10 +8,13 @@ and the loop engine's testbench were written without reading the RTL bodies.
 
 Every test is registered in a ``tests.mk`` file beside it and runs in both builds under the simulator
 and under Verilator, with the bound checkers on. Seeds have readable names (``amber``). A run passes
-only when the simulator exits with status 0 and the test's closing line reports at least one check
-and no failure. Every testbench has a cycle watchdog. The design starts every run from random state.
-The tests of the acquisition engine and of its search array also run in the reduced layout build
-(``pnr``, 128 hypotheses).
+only when the simulator exits with status 0, the log holds no failed assertion or error message of
+either simulator, and the test's closing line reports at least one check and no failure. The result line
+of a failed run gives the number of such messages. The log is read because a run with a raised error
+limit, such as the Verilator run of ``top_sustained``, goes on past a failed assertion and exits with
+status 0. Every testbench has a cycle watchdog. The design starts every run from random state. The tests
+of the acquisition engine and of its search array also run in the reduced layout build (``pnr``, 128
+hypotheses).
 
 Models
 ------
@@ -586,7 +589,11 @@ whole testbench from random values. A test can also set these variables:
    * - ``<test>_LONG_SEEDS``
      - Further seeds, run in ``make test-long`` only
    * - ``<test>_KNOWN := 1``, ``<test>_KNOWN_<simulator> := 1``
-     - A failure is counted as a known issue and does not fail the target
+     - A failure of any run of the test, or of its runs under that simulator, is counted as a known
+       issue and does not fail the target
+   * - ``<test>_KNOWN_BUILDS``, ``<test>_KNOWN_BUILDS_<simulator>``
+     - The same for the runs in the builds named (``survey``), under both simulators or under that
+       one. A failure in any other build fails the target
    * - ``<test>_NEEDS``, ``<test>_FLAGS``
      - Files made before the run and plusargs of the run, with ``%`` standing for the build
    * - ``<test>_BUILDS``
@@ -621,7 +628,8 @@ The make targets are these:
    * - ``make benches``
      - Builds every testbench without running it
    * - ``make list-tests``
-     - Lists the tests with their testbench, builds and seeds
+     - Lists the tests with their testbench, builds and seeds, and the runs that a known-issue mark
+       covers (``known-issue=survey``, or ``all``)
 
 Tests with random stimulus run on a second seed (``birch``) in ``make test``, except for the
 Verilator runs that "Continuous integration" lists. The tests that run for
@@ -632,10 +640,10 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the packages it uses, checks that every tool is on ``PATH`` and runs ``make ci``
-(lint, test, coverage, elab, mutants and formal) with one job per core. It fails on a missing tool, a testbench that
-does not build, a run that crashes or ends without its closing line, a coverage shortfall that is not
-registered, a mutant that survives and is not listed in ``dv/mutants/open.tsv``, and a proof that
-does not pass. It runs with an empty ``HOME``.
+(lint, test, coverage, elab, mutants and formal) with one job per core. It fails on a missing tool, a
+testbench that does not build, a run that crashes, prints a failed assertion or ends without its closing
+line, a coverage shortfall that is not registered, a mutant that survives and is not listed in
+``dv/mutants/open.tsv``, and a proof that does not pass. It runs with an empty ``HOME``.
 
 ``make test`` runs every test that is not long in both builds in the simulator. Under Verilator it
 runs the unit tests in lite (the front end's in survey too), the acquisition engine's in the reduced
@@ -2944,8 +2952,9 @@ between three codes 1 dB apart in every window of 256 samples, where the model h
 continuous gain, and the model's own loss at J/N 30 dB is steep in the gain (7.5 dB at the best gain,
 9.4 dB 0.5 dB off it and 11.7 dB 1 dB below it). The gain's steps probably also let bursts of the CW
 past the notch that the model does not have. Whether the model should follow the gain loop's codes
-or the test should hold the gain once it settles has not been decided, so ``top_notch_cw_30_long`` and
-``top_notch_two_long`` are registered as known issues.
+or the test should hold the gain once it settles has not been decided, so the survey runs of
+``top_notch_cw_30_long`` and ``top_notch_two_long`` are registered as known issues. A failure of
+``top_notch_two_long`` in lite fails the target.
 
 Coverage
 --------

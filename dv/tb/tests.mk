@@ -51,7 +51,8 @@ TESTS += top_sustained
 top_sustained_BENCH := top
 top_sustained_SEEDS := amber
 top_sustained_LONG := 1
-# Verilator stops at the first failed check by default, which would hide the run's closing figures
+# Verilator stops at the first failed check by default, which would hide the run's closing figures. A failed
+# assertion still fails the run, because the runner counts the error lines of the log
 top_sustained_FLAGS_verilator := +verilator+error+limit+1000000
 
 # Floating-point model of correlation peaks and jitter bounds
@@ -231,7 +232,7 @@ top_notch_cw_30_long_SEEDS := amber
 top_notch_cw_30_long_FLAGS := +jn_db=30 +long
 top_notch_cw_30_long_LONG := 1
 # Each channel loses 14.6 to 14.8 dB of C/N0 against the model's 8.1 dB (README, known issues)
-top_notch_cw_30_long_KNOWN := 1
+top_notch_cw_30_long_KNOWN_BUILDS := survey
 
 # The same CW with the notch off must cost every channel its lock or more than 10 dB of C/N0
 TESTS += top_notch_cw_off
@@ -249,7 +250,7 @@ top_notch_two_long_BENCH := top
 top_notch_two_long_SEEDS := amber
 top_notch_two_long_LONG := 1
 # In survey each channel loses 10.5 to 10.8 dB of C/N0 against the model's 8.2 dB (README, known issues)
-top_notch_two_long_KNOWN := 1
+top_notch_two_long_KNOWN_BUILDS := survey
 
 # Survey only: the lite build's 2-bit input has no level above the gain loop's operating point that would set
 # pulses apart for the blanker
