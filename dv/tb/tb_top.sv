@@ -51,6 +51,9 @@ module tb_top;
   `include "top_notch_sweep.svh"
   `include "top_notch_noise.svh"
   `include "top_notch_antenna.svh"
+  `include "top_meas_realign.svh"
+  `include "top_raw_zero.svh"
+  `include "top_event_empty.svh"
 
   // Stop when +test names no test of this testbench
   initial begin
@@ -99,7 +102,10 @@ module tb_top;
       "top_notch_sweep_long",
       "top_notch_noise",
       "top_notch_noise_long",
-      "top_notch_antenna":
+      "top_notch_antenna",
+      "top_meas_realign",
+      "top_raw_zero",
+      "top_event_empty":
       ;
       default: $fatal(1, "tb_top: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase

@@ -297,3 +297,18 @@ top_notch_antenna_BUILDS := survey
 top_notch_antenna_SEEDS := amber
 top_notch_antenna_CI_BUILDS_verilator := survey
 top_notch_antenna_FLAGS_verilator := +overlap_capture
+
+# A schedule re-aligned after a clear of enable, from a running grid and from a first epoch far ahead
+TESTS += top_meas_realign
+top_meas_realign_BENCH := top
+top_meas_realign_SEEDS := amber birch
+
+# A zero-length raw capture after a counted one clears the block count and writes nothing
+TESTS += top_raw_zero
+top_raw_zero_BENCH := top
+top_raw_zero_SEEDS := amber birch
+
+# The event window reads zero while the queue is empty, after reset and after the last pop
+TESTS += top_event_empty
+top_event_empty_BENCH := top
+top_event_empty_SEEDS := amber birch
