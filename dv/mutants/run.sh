@@ -40,9 +40,10 @@ run_one() {
       break
     fi
 
-    # A failed check (an error line or a closing count with failures) or the watchdog kills it, never a
-    # build error
-    if grep -Eq "^(ERROR|FATAL): |: [0-9]+ passed, [1-9][0-9]* failed" "$copy/build/make/runs/$run/log" 2> /dev/null; then
+    # A failed check (an assertion or error message counted by the runner, or a closing count with
+    # failures) or the watchdog kills it, never a build error
+    if grep -Eq ", [1-9][0-9]* assertion or error messages?$" "$copy/build/make/runs/$run.result" 2> /dev/null ||
+      grep -Eq ": [0-9]+ passed, [1-9][0-9]* failed" "$copy/build/make/runs/$run/log" 2> /dev/null; then
       verdict=killed
       break
     fi
