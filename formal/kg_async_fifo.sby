@@ -17,8 +17,8 @@ flush: read_slang -G DEPTH=4 -G RD_EDGES_MIN=6 -G RD_EDGES_MAX=10 -G READ_EDGES=
 flush: cutpoint kg_async_fifo_flush_formal/w:u_fifo.u_sync_to_read.late kg_async_fifo_flush_formal/w:u_fifo.u_sync_to_write.late
 flush: select -assert-count 2 t:$anyseq
 flush: prep -top kg_async_fifo_flush_formal
-# Make each gated clock of the flush harness an enable of the global clock, and let each side
-# settle in any cycle
+# Make each gated clock of the flush harness an enable of the global clock, and leave each settling
+# flag to the harness, which allows it only after enough write edges since the side's reset
 flush: flatten
 flush: formalff -declockgate
 flush: opt_expr -mux_undef

@@ -5,6 +5,8 @@ module kg_async_fifo_flush_formal #(
     parameter int RD_EDGES_MIN = 6,
     parameter int RD_EDGES_MAX = 10,
     parameter int READ_EDGES = 2,
+    parameter int RD_SETTLE_WRITES = 4,
+    parameter int WR_SETTLE_WRITES = 3,
     localparam int ADDR_W = $clog2(DEPTH),
     localparam int LEVEL_W = ADDR_W + 1,
     localparam int COUNT_W = LEVEL_W + 1,
@@ -47,6 +49,8 @@ module kg_async_fifo_flush_formal #(
   logic               watch_read = 1'b0;
   logic [EDGES_W-1:0] rd_edges = '0;
   logic [LEVEL_W+2:0] write_word_before;
+  logic [        2:0] rd_reset_writes = '0;
+  logic [        2:0] wr_reset_writes = '0;
 
   // Gate one global clock into the two FIFO clocks
   // The script turns each gate into a clock enable, so a step of the proof is one clock event:
@@ -84,8 +88,8 @@ module kg_async_fifo_flush_formal #(
 
   // Keep at least READ_EDGES read edges in every write clock period
   // A read edge in the step of a write edge belongs to the period that ends there, so it is not
-  // counted. The first period is free. No maximum is assumed, because only the settling flags rely
-  // on one and the script cuts both of them free.
+  // counted. The first period is free. No maximum is assumed, because only the read settling flag
+  // relies on one, and it is replaced below.
   always_comb begin
     assume (wr_tick || rd_tick);
     if (wr_tick && wr_started) assume (rd_edges == EDGES_W'(READ_EDGES));
@@ -94,6 +98,24 @@ module kg_async_fifo_flush_formal #(
   always_ff @(posedge clock) begin
     if (wr_tick) rd_edges <= '0;
     else if (rd_tick && rd_edges != EDGES_W'(READ_EDGES)) rd_edges <= rd_edges + 1'b1;
+  end
+
+  // Let each side settle only after enough write edges since its reset ended
+  // The script cuts both settling flags, and these assumptions put back what the counters give.
+  // WR_SETTLE counts write edges, so its assumption is exact. RD_SETTLE = 4 * RD_EDGES_MAX read
+  // edges hold four write edges while the clocks keep their ratio through the handshake, which
+  // kg_async_fifo_chk asserts (a_rd_settle_writes). A write edge in the step of a read reset edge
+  // is not counted.
+  always_ff @(posedge clock) begin
+    if (rd_tick && !rd_rst_n) rd_reset_writes <= '0;
+    else if (wr_tick && rd_reset_writes != 3'(RD_SETTLE_WRITES)) rd_reset_writes <= rd_reset_writes + 1'b1;
+    if (wr_tick && !wr_rst_n) wr_reset_writes <= '0;
+    else if (wr_tick && wr_reset_writes != 3'(WR_SETTLE_WRITES)) wr_reset_writes <= wr_reset_writes + 1'b1;
+  end
+
+  always_comb begin
+    if (u_fifo.rd_settled) assume (rd_reset_writes == 3'(RD_SETTLE_WRITES));
+    if (u_fifo.wr_settled) assume (wr_reset_writes == 3'(WR_SETTLE_WRITES));
   end
 
   // Hold both resets until each side has seen an edge

@@ -187,17 +187,22 @@ from the last cycle of the reset:
 Side           Settling time
 =============  ==========================================================
 Write          3 cycles, or 4 when ``RD_EDGES_MIN`` is 1
-Read           ``2 * RD_EDGES_MAX + 2`` cycles (22 in survey, 52 in lite)
+Read           ``4 * RD_EDGES_MAX`` cycles (40 in survey, 100 in lite)
 =============  ==========================================================
 
-Each time covers the two stages of the other side's synchronizer and the two
-of its own, so an acknowledgment taken after it comes from a sample of the
-request taken after the reset. The times hold only while ``rd_clk`` rises
-between ``RD_EDGES_MIN`` and ``RD_EDGES_MAX`` times in every ``wr_clk`` period
-of a handshake. The sample clocks are frequency-locked to the core clock, so
-this holds, and ``kg_async_fifo_chk`` asserts it (``a_clock_ratio``) in every
-write period that starts while the write side is busy. A sample clock may stop
-while its FIFO is idle.
+The write time covers the two stages of the other side's synchronizer and the
+two of its own, so an acknowledgment taken after it comes from a sample of the
+request taken after the reset. The read time holds four ``wr_clk`` edges.
+After a read reset, a late synchronizer bit or a write reset can leave an echo
+of the old request on its way to the read side for up to three ``wr_clk``
+periods, and the fourth edge keeps the time valid for any ``RD_EDGES_MIN`` of
+2 or more. The times hold only while ``rd_clk`` rises between ``RD_EDGES_MIN``
+and ``RD_EDGES_MAX`` times in every ``wr_clk`` period of a handshake. The
+sample clocks are frequency-locked to the core clock, so this holds, and
+``kg_async_fifo_chk`` asserts it (``a_clock_ratio``) in every write period
+that starts while the write side is busy. It also asserts that the read side
+settles only after four ``wr_clk`` edges since its reset
+(``a_rd_settle_writes``). A sample clock may stop while its FIFO is idle.
 
 A side clears its pointer one clock edge after its request or flush flag
 rises, so the first cycle of a reset leaves the pointer as it was, and a
@@ -209,6 +214,12 @@ flag, because the two rise together but can be captured on different edges.
 This holds while the bits of each synchronizer word arrive within one core
 clock period of each other, which is why the crossing paths must be
 constrained to that skew.
+
+A write reset drops the write side's acknowledgment on the same edge that
+raises its request, and the read side can capture the two bits on different
+edges. The read side therefore stays busy for one more cycle after it sees the
+acknowledgment low, so that it never reads the write pointer from before the
+reset.
 
 A read-side flush that comes while the request is up is merged into it, and
 the request is held while ``rd_flush`` stays high. A flush that comes after the

@@ -175,6 +175,25 @@ module kg_async_fifo_chk #(
     wr_period_busy <= wr_rst_n && wr_busy;
   end
 
+  // Check that the read side settles only after four write edges since its reset
+  // The flush proof takes this in place of the read settling count, which gives it only while the
+  // write clock keeps its ratio to the read clock.
+  localparam int RD_SETTLE_WRITES = 4;
+
+  int unsigned wr_ticks;
+  int unsigned rd_reset_ticks;
+
+  always_ff @(posedge wr_clk) wr_ticks <= wr_ticks + 1;
+
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst_n) rd_reset_ticks <= wr_ticks;
+  end
+
+  a_rd_settle_writes :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      rd_settled |-> wr_ticks - rd_reset_ticks >= RD_SETTLE_WRITES)
+  else $error("read side settled %0d write clock edges after its reset", wr_ticks - rd_reset_ticks);
+
   c_flush_done :
   cover property (@(posedge rd_clk) disable iff (!rd_rst_n) $fell(rd_busy));
 

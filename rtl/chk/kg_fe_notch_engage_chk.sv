@@ -44,7 +44,9 @@ module kg_fe_notch_engage_chk
   a_leave_auto :
   assert property (@(posedge clk) disable iff (!rst_n) magnitude_valid && mode != NOTCH_AUTO |=> !engaged);
 
+  // Skip the edge that releases a reset
+  // Its attempt is no longer disabled when it sees the reset clear engaged one edge later.
   a_change_with_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) !magnitude_valid |=> $stable(engaged));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !magnitude_valid |=> $stable(engaged));
 
 endmodule

@@ -8,7 +8,7 @@ module kg_async_fifo #(
     localparam int ADDR_W       = $clog2(DEPTH),
     localparam int LEVEL_W      = ADDR_W + 1,
     localparam int WR_SETTLE    = RD_EDGES_MIN > 1 ? 3 : 4,
-    localparam int RD_SETTLE    = 2 * RD_EDGES_MAX + 2,
+    localparam int RD_SETTLE    = 4 * RD_EDGES_MAX,
     localparam int WR_SETTLE_W  = $clog2(WR_SETTLE + 1),
     localparam int RD_SETTLE_W  = $clog2(RD_SETTLE + 1)
 ) (
@@ -42,7 +42,7 @@ module kg_async_fifo #(
     return value;
   endfunction
 
-  logic     [      WIDTH-1:0] storage             [DEPTH];
+  logic     [      WIDTH-1:0] storage               [DEPTH];
 
   // Write side state
   logic                       wr_busy;
@@ -73,6 +73,7 @@ module kg_async_fifo #(
   logic                       rd_settled;
   logic                       rd_peer_request;
   logic                       rd_peer_acknowledge;
+  logic                       rd_acknowledge_before;
   logic                       rd_empty;
   logic                       rd_toggle_sync;
   logic     [            1:0] rd_toggle_delay;
@@ -150,13 +151,16 @@ module kg_async_fifo #(
   end
 
   // Read side
-  assign rd_busy       = rd_flushing | rd_peer_request | rd_peer_acknowledge;
+  // A write reset drops the acknowledgment on the edge that raises the write request, and a late
+  // request bit can reach the read side one edge after the drop. The side therefore stays busy for
+  // one more cycle after the acknowledgment falls, so the old write pointer is never read.
+  assign rd_busy = rd_flushing | rd_peer_request | rd_peer_acknowledge | rd_acknowledge_before;
   assign rd_wr_pointer = to_binary(rd_wr_gray);
-  assign rd_empty      = rd_busy || (rd_wr_gray == rd_gray);
-  assign rd_level      = rd_busy ? '0 : rd_wr_pointer - rd_pointer;
-  assign rd_data       = storage[rd_pointer[ADDR_W-1:0]];
+  assign rd_empty = rd_busy || (rd_wr_gray == rd_gray);
+  assign rd_level = rd_busy ? '0 : rd_wr_pointer - rd_pointer;
+  assign rd_data = storage[rd_pointer[ADDR_W-1:0]];
   assign rd_peer_flush = rd_peer_request;
-  assign rd_settled    = rd_settle_count == RD_SETTLE_W'(RD_SETTLE);
+  assign rd_settled = rd_settle_count == RD_SETTLE_W'(RD_SETTLE);
 
   // Merge a flush into a raised request, which is then held through the flush
   // A later flush waits until the acknowledgment is seen low outside a write-side flush. A write
@@ -175,18 +179,23 @@ module kg_async_fifo #(
   end
 
   // Request a flush from reset, and settle before taking an acknowledgment
-  // RD_SETTLE covers two write clock periods and both synchronizers, the longest that the write side
-  // can go on echoing a request from before the reset.
+  // Until the write clock has ticked three times after the reset, the write side may still echo a
+  // request from before it, or a hole that a write reset cut into the echo may still be on its way.
+  // RD_SETTLE waits for four ticks, which also covers RD_EDGES_MIN down to 2. With up to
+  // RD_EDGES_MAX read edges in a write period, the fourth tick comes by read edge
+  // 4 * RD_EDGES_MAX - 1.
   always_ff @(posedge rd_clk) begin
     if (!rd_rst_n) begin
-      rd_pending      <= 1'b0;
-      rd_request      <= 1'b1;
-      rd_flushing     <= 1'b1;
-      rd_settle_count <= '0;
+      rd_pending            <= 1'b0;
+      rd_request            <= 1'b1;
+      rd_flushing           <= 1'b1;
+      rd_settle_count       <= '0;
+      rd_acknowledge_before <= 1'b0;
     end else begin
-      rd_pending  <= rd_pending_next;
-      rd_request  <= rd_request_next;
-      rd_flushing <= rd_pending_next | rd_request_next;
+      rd_pending            <= rd_pending_next;
+      rd_request            <= rd_request_next;
+      rd_flushing           <= rd_pending_next | rd_request_next;
+      rd_acknowledge_before <= rd_peer_acknowledge;
       if (!rd_settled) rd_settle_count <= rd_settle_count + 1'b1;
     end
   end
