@@ -77,6 +77,11 @@ Tests
      - One-cycle resets of the core and of each antenna swept over the last four sample cycles of a FIFO
        flush handshake started by the same or the other side, no stale sample and the first sample
        within 12 sample cycles of each reset
+   * - ``afifo_reset_skew``
+     - The sample FIFO alone, with a synchronizer model that takes chosen bits of a word one edge
+       late: write resets of one and more cycles at every pointer value, in mid-traffic and while full,
+       read resets and flushes, and random lateness on both words. No sample taken in or before a
+       reset is delivered, the level never exceeds the depth, and order holds
    * - ``fe_realign``
      - Antenna 0 reset re-pairing antenna 1, realignment events and counts
    * - ``fe_rate_offset``
@@ -278,6 +283,9 @@ Tests
    * - ``mgr_credit_full``
      - Eight host STARTs to one lane hold four commands in flight and the host port low, then reach the
        lane unchanged and in order, one code-fetch interval apart
+   * - ``mgr_event_window``
+     - The event head after a reset from random storage and after the last pop of rounds of results
+       and notch events, zero in every cycle without an event, every event against the specification
    * - ``timing_pps``
      - Random periods, widths and first times in both polarities, a single pulse, a zero width, a
        disable in mid-pulse
@@ -304,11 +312,17 @@ Tests
        every event read in order and ``MGR_EVENT`` set by each new one
    * - ``meas_latch``
      - Epoch scheduling, record contents and missed epochs
+   * - ``meas_realign``
+     - A schedule cleared and set again with a far first epoch, between epochs and while an epoch is
+       armed, with new starts ahead, close and in the past. No epoch is armed more than 16 samples
+       ahead, the new grid is exact and no epoch is missed
    * - ``dma_rings``
      - Entry layout, 4 KB boundaries, write index only after every earlier response, error halt, drops
        and sequence gaps, arbitration
    * - ``dma_raw``
      - Raw capture contents and sample numbers for both sources
+       and a capture of zero blocks after a one-block capture, which clears the block count and
+       writes nothing
    * - ``dma_reset``
      - Core reset in mid-burst with the memory reset with it, a write in the first cycle after reset
    * - ``dma_ring_full``
@@ -324,6 +338,15 @@ Tests
        measurements against the reference model
    * - ``top_raw``
      - Raw capture against the samples sent
+   * - ``top_meas_realign``
+     - A running measurement schedule re-aligned, and a schedule whose first epoch lies a million
+       samples ahead cleared and set again with a near start: every epoch record, ``MEAS_EPOCH_COUNT``,
+       ``MEAS_LAST`` and ``MEAS_MISSED``
+   * - ``top_raw_zero``
+     - A raw capture of zero blocks after a one-block capture, ``RAW_BLOCKS`` 0 and nothing written
+   * - ``top_event_empty``
+     - The event window from a random start, after each last pop and in the first access after a core
+       reset with events queued, every word zero while ``EVENT_HEAD.VALID`` is clear
    * - ``top_notch_cw``, ``_cw_20``, ``_cw_30``
      - Channels at 45 dB-Hz on an antenna with one CW inside the BOC(1,1) main lobe at J/N 10 dB (20
        and 30 dB in survey), every unit in auto with the defaults: the unit engages within 1 ms of the
@@ -519,6 +542,10 @@ Invariants and corner cases
      - ``fe_blank_runtime``
    * - A one-cycle reset of either side of a sample FIFO in the last cycles of a flush handshake
      - ``fe_reset_tail``, ``kg_async_fifo_flush``
+   * - An antenna reset whose request bit reaches the core one edge after the pointer bits
+     - ``afifo_reset_skew``, ``kg_async_fifo_flush``
+   * - A measurement schedule cleared with an epoch armed or far ahead, and set again
+     - ``meas_realign``, ``top_meas_realign``
    * - A push into a full job queue
      - ``mgr_job_refuse``, ``top_job_queue``
    * - A code epoch on the measurement sample
@@ -1155,13 +1182,16 @@ proof, so the induction proves them together with ``a_dump_order``.
      - pass, 46.1 s
    * - ``kg_async_fifo_flush``
      - ``kg_async_fifo``, 1 bit wide, depth 4, two clocks with at least two read edges in every write
-       period, resets of both sides and read flushes started in any cycle, settling flags cut free
+       period, resets of both sides and read flushes started in any cycle, any bit of either
+       synchronizer word taken one edge late in any step, settling flags free once the other clock has
+       ticked four times (read side) or three times (write side) since the side's reset
      - A followed write is read only in its place (``a_watch_place``), once (``a_watch_once``), never
        after a flush that follows it on both sides (``a_watch_not_old``), and is there when its place
-       is read before such a flush (``a_watch_present``). The read side is never ahead of the write
-       side (``a_read_behind``)
+       is read before such a flush (``a_watch_present``). A sample offered in a reset cycle is never
+       stored or read (``a_marked_slot``, ``a_watch_taken``). The read side is never ahead of the write
+       side (``a_read_behind``) and its level never exceeds the depth (``a_level_bound``)
      - unbounded (PDR)
-     - pass, 118 s
+     - pass, 188 s
    * - ``kg_rr_pick_width3``, ``_width5``, ``_width8``
      - ``kg_codegen_rr_pick`` with the code generator's pointer rule, 3, 5 and 8 requesters
      - A held request waits fewer than WIDTH cycles of an open port (``a_wait_bound``), and only a
@@ -1331,10 +1361,16 @@ each side has seen an edge. After that, a reset of either side or a read flush c
 cycle, also inside a handshake or in its tail, and last for any time, so the proof covers any number
 of handshakes from either side in any order.
 
-The script cuts the settling flags of both sides free (``cutpoint``), so each side may take an
-acknowledgment in any cycle after its reset, and the FIFO instance is then the same for both builds,
-whose FIFOs differ only in their settling counts. The proof therefore shows that no property below
-depends on the settling times or on a maximum clock ratio. It does depend on the minimum. With the
+Each synchronizer is replaced by a model (``formal/kg_sync_2ff_skew.sv``) whose first stage takes
+any bit at its value of the previous edge when a free word chooses it, which stands for bits of one
+word that reach the synchronizer up to one edge apart, as the crossing constraints allow. The
+harness keeps a late bit of the word sent to the write side within one read clock period. The
+script cuts the settling flags of both sides free (``cutpoint``), and the harness lets the read
+side's flag rise only after four write edges since the read reset ended and the write side's only
+after three write edges since the write reset ended. The FIFO instance is then the same for both
+builds, whose FIFOs differ only in their settling counts, and the checker assertion
+``a_rd_settle_writes`` shows in every simulation that the read side's real count gives its four
+write edges. The proof depends on the minimum clock ratio. With the
 flags cut and one read edge allowed in a write period, a BMC run of the same harness failed
 ``a_read_behind`` at step 20, and with free clocks ``a_watch_not_old`` failed at step 13. The harness follows one write, marked
 as the only one in the stream, and counts writes and reads since each side last left a handshake. The
@@ -1384,13 +1420,18 @@ only from reset or with the last acknowledgment seen low outside a write flush, 
 ``a_wr_request_held`` and ``a_rd_request_held`` that a request drops only on an acknowledgment seen
 after settling.
 
-The settling times are not needed by the proved properties, which ``kg_async_fifo_flush`` shows by
-cutting the settling flags free. With the read side's settling check
-removed in a copy, ``fe_reset_tail`` in survey on ``amber`` delivers no stale sample and only
-``a_rd_request_held`` fires, because an echo that a side sees after its own reset also shows the
-other side busy, and that side then empties its pointer after the reset. The settling makes each acknowledgment answer the request it
-is taken for, which the architecture asks of the handshake, and no property of the proofs checks
-that.
+With bits of a word allowed one edge apart, the settling times are needed. After a core reset the
+write side can go on echoing the old request, or a hole that a write reset cut into that echo, for
+up to three write clock periods, so the read side settles for 4 * ``RD_EDGES_MAX`` read edges (40 in
+survey, 100 in lite). With a settling rule of two write edges the proof fails. A write reset also
+drops the acknowledgment on the edge that raises the write request, and the read side may see the
+drop one edge before the request, so the read side stays busy for one cycle after the
+acknowledgment falls and never reads the old write pointer in that cycle. The proof fails on the
+RTL without that cycle at step 31 (``a_watch_not_old``) and on the RTL before the reset-cycle write
+was gated at step 1 (``a_marked_slot``). No simulation test shows the acknowledgment's one-cycle
+hole, because ``afifo_reset_skew`` passed on the RTL without the extra busy cycle. The settling also
+makes each acknowledgment answer the request it is taken for, which the architecture asks of the
+handshake.
 
 The acquisition control proof drives ``kg_acq_ctrl`` and ``kg_acq_snapshot`` together, with jobs,
 samples, hints, the array's handshakes and the engine's enable free, so the freeze and the capture
