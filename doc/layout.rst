@@ -213,6 +213,48 @@ worst path for each clock pair and direction, and a pair without a timed path fa
 Results
 -------
 
+With the crossing bounds and the reset-crossing mends
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr PNR_CORES=3`` was called on commit e3861dd, the design RTL with the mends of the sample
+FIFO's reset crossing, the measurement latch's arming, the raw capture and the event window, and the
+constraints that bound the crossing paths. Later commits change only tests, the mutant table and
+documents. It started from an empty build folder on a machine shared with continuous integration, a
+full synthesis and long simulations, took 43.5 minutes and passed every step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Result
+   * - Cells after synthesis
+     - 480,126, of which 117,104 are registers, 148,662 um\ :sup:`2`
+   * - Worst slack after synthesis (slow corner, ideal clock)
+     - +40.1 ps beyond the 50 ps setup uncertainty, in the loop engine's coherent sum, with no failing
+       endpoint. Synthesis's own layout estimate meets the clock with 0 ps to spare
+   * - Synthesis time
+     - 109 s wall (202 s of processor time), 1.7 GB
+   * - Layout time and memory
+     - 977 s wall for the flow (15.3 minutes in its steps), 6.3 GB at most
+   * - Setup slack, routed, extracted wires
+     - 369.2 ps at the slow corner and 1,247.8 ps at the fast corner, no failing endpoint
+   * - Hold slack, routed, extracted wires
+     - 46.0 ps at the slow corner and 16.6 ps at the fast corner, no failing endpoint
+   * - Crossing paths against their bound
+     - 2,516.2 ps at the slow corner and 2,800.8 ps at the fast corner (``ant1_clk`` to ``clk_core``),
+       all four clock pairs timed
+   * - Routing
+     - 552,602 signal nets, none without wires, no DRC violation reported by the router
+   * - Port delays
+     - all 376 port bits have both a minimum and a maximum delay
+   * - Equivalence of the routed netlist
+     - all eleven jobs equivalent (exit 0), the slowest ``kg_acq_engine`` (1,427 s) and
+       ``kg_chan_mgr`` (710 s)
+   * - Gate-level run
+     - ``top_smoke`` passed on the synthesized netlist from unknown values (36 s wall), and the
+       output checker found every control output known on all 14,655 core cycles after reset
+
 With the notch filters
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -390,12 +432,14 @@ of 3,600 s.
      - 11 s
      - 0.23 GB
 
-Full survey build
------------------
+Full builds
+-----------
 
-``make synth`` synthesizes the full survey build at the slow corner against the 3,055 ps clock, and
-``tools/synth_report.py`` gives the worst slack of each unit from its log. The figures below come
-from a run on commit a6d7989 with two threads, in 465 s wall on a loaded machine. The clock is met
+``make synth`` synthesizes the full survey and lite builds at the slow corner against the 3,055 ps
+clock, each with its own constraints (``syn/kg_b1c_survey.sdc``, ``syn/kg_b1c_lite.sdc``), and
+``tools/synth_report.py`` gives the worst slack of each unit and of the crossing paths from its log.
+The README gives the figures of both builds on commit e3861dd. The survey figures below come
+from an earlier run on commit a6d7989 with two threads, in 465 s wall on a loaded machine. The clock is met
 with 98.5 ps to spare and no failing endpoint, with 1,261,377 cells (323,489 registers) and
 320,711 um\ :sup:`2`. Synthesis's own layout estimate leaves 46 ps to spare.
 
