@@ -32,7 +32,8 @@ follows.
        access in progress is abandoned and no response is owed across it. Neither AXI port accepts a
        transfer while the reset is asserted. The slave's AWREADY, WREADY and ARREADY fall at the first
        clock edge that samples the reset low, and a transfer whose handshake falls on that edge is
-       dropped with the reset.
+       dropped with the reset. The master's AWVALID, WVALID and BREADY are gated by the reset pin
+       itself, so they fall with it, before any clock edge.
    * - Antenna 0 (``ant0_rst_n``)
      - Flushes antenna 0's FIFO through the handshake. Sample time stops until antenna 0's samples
        return. Antenna 1's FIFO is flushed as well and its pairing restarts. A realignment event is

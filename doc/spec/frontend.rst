@@ -234,7 +234,8 @@ With the clocks at their nominal ratio, the write side accepts samples again
 within 10 sample-clock cycles after the reset of either side is released, or
 within 12 when the reset comes in the last cycles of an earlier handshake, and
 the first sample it accepts is the first one delivered afterwards. No sample
-taken before or during a reset is delivered after it.
+taken before or during a reset is delivered after its flush has started. The
+interface document gives when the flush starts (Clocks and resets).
 
 ================  ===========================================================
 Reset             Effect

@@ -649,7 +649,7 @@ and ``fll_avg`` to 0. The short average on 10 ms dumps lets the detectors
 recover quickly from the transient of the switch, and those dumps are quiet
 enough not to need more.
 
-Each detector then has a count c from 0 to N, with N = ``lock_count`` (or 1
+Each detector then has a count c, with N = ``lock_count`` (or 1
 when ``lock_count`` is 0). A good dump sets c to min(c + 1, N), a bad dump to
 max(c - 1, 0). A dump that leaves c at N sets the flag and one that leaves it at
 0 clears it, whichever way c moved, and any other dump keeps the flag. A count

@@ -32,13 +32,12 @@ progress together. Counting clock edges from the edge at which a handshake compl
 Bank accesses wait while a commit reads the bank RAM, and a bank read that arrives together with a
 bank write is served first. A bank read accepted while a bank write is between its handshake and
 its ``BVALID`` may return the old or the new word, and one accepted after ``BVALID`` returns the new
-word. AWREADY, WREADY and ARREADY are low while the core reset is asserted
-and in the first cycle after it is released, and they rise at the first clock edge that samples the
-reset high. A transfer that is valid in the first cycle after reset is therefore accepted one cycle later
-and completes normally. The three ready signals fall at the first clock edge that samples the reset
-low, and a transfer whose handshake falls on that edge is dropped with the reset. The core reset is
-also the reset of the AXI-Lite interconnect, so no
-response is owed across it, and a response that was pending when the reset came is dropped.
+word. AWREADY, WREADY and ARREADY fall at the first clock edge that samples the core reset low,
+and a transfer whose handshake falls on that edge is dropped with the reset. They stay low in the
+first cycle after the reset is released and rise at the first clock edge that samples the reset
+high, so a transfer that is valid in the first cycle after reset is accepted one cycle later and
+completes normally. The core reset is also the reset of the AXI-Lite interconnect, so no response
+is owed across it, and a response that was pending when the reset came is dropped.
 
 ========================================  ========================================================
 case                                      outcome
@@ -129,7 +128,7 @@ Write-only strobes
 ------------------
 
 ``ACQ_CLEAR``, ``PPS_STEER``, ``TMARK_ACK``, ``JOB_PUSH`` and ``EVENT_POP`` act when a write has bit
-0 set and byte 0 strobed, and they read zero. Each gives a one-cycle pulse in the cycle after the
+0 set and byte 0 strobed. Each gives a one-cycle pulse in the cycle after the
 write is carried out. ``ACQ_CLEAR`` clears the acquisition counters. ``PPS_STEER`` makes the timing
 unit take the 1PPS settings (``PPS_CTRL``, ``PPS_FIRST_LO``, ``PPS_FIRST_HI``, ``PPS_PERIOD`` and
 ``PPS_CORRECTION``) at the next second, so you write all of them first. ``TMARK_ACK`` clears
