@@ -79,6 +79,13 @@ gives one sample and the 48-bit receiver sample counter n advances by one. The f
 core reset has n = 0. All times in the block are sample numbers: dumps, updates, epochs, raw blocks
 and timestamps. If antenna 0 stops, sample time stops and every channel freezes.
 
+The counter wraps from 2\ :sup:`48` − 1 to 0 (after about 80 days in survey and 199 days in lite),
+and every unit goes on through the wrap. Two sample numbers are compared by their difference
+modulo 2\ :sup:`48`. Sample a lies after sample b when a − b modulo 2\ :sup:`48` is between 1 and
+2\ :sup:`47` − 1, and before it when the difference is 2\ :sup:`47` or more. A time that you
+write, such as a start sample or a 1PPS time, must therefore lie less than 2\ :sup:`47` samples
+ahead of the current sample, or it is taken as a time in the past.
+
 Channel state has one writer per field. The loop engine writes the NCO rates, the subcarrier offset,
 the secondary-index adjustment and the channel status, and a host rate write for a channel in
 streaming mode passes through the loop engine as well. The channel manager writes start, stop,
