@@ -196,7 +196,8 @@ Verification
 
 The testbench (``dv/unit/timing``) drives a slot bus that crosses a 32-bit
 sample boundary and checks the unit against a reference model of the rules
-above, stepped once per cycle. The model computes pulse times in core cycles
+above, stepped once per cycle. For ``timing_wrap`` it restarts sample time in
+reset shortly before the wrap of the 48-bit counter. The model computes pulse times in core cycles
 and splits them into sample and cycle itself. Time marks come from the
 time-mark source model at random offsets from the clock edges.
 
@@ -219,8 +220,13 @@ time-mark source model at random offsets from the clock edges.
    * - ``timing_reset``
      - Reset in the middle of a pulse with a mark pending, then the output
        enabled and a mark stamped in the first cycle after reset
+   * - ``timing_wrap``
+     - Pulse trains that step across the wrap, onto its last cycle and onto
+       sample 0, a steer from before the wrap to after it, a time before the
+       wrap written after it and dropped, and written times 2^47 (dropped) and
+       2^47 - 1 (taken) samples after the pulse end
 
-All four tests pass in both builds under both simulators with seeds ``amber``
+All five tests pass in both builds under both simulators with seeds ``amber``
 and ``birch``.
 The survey build has no timing ports, and its run checks the unit with 8 core
 cycles per sample only. The periods are far shorter than a second to keep the

@@ -65,6 +65,9 @@ module kg_timing
   logic [HIGH_W-1:0] high_addend;
   logic [CYCLE_W:0] cycle_sum;
   logic cycle_carry;
+  sample_n_t pending_limit;
+  sample_n_t limit_lead;
+  sample_n_t first_lead;
   logic pending_ahead;
 
   // Split a correction into whole samples and cycles
@@ -141,11 +144,19 @@ module kg_timing
     end
   end
 
+  // Take two samples off the held time
+  always_ff @(posedge clk) begin
+    if (normalize_valid[0]) pending_limit <= pending.first_sample - SAMPLE_N_W'(2);
+  end
+
   // Pulse schedule
   assign fire = pps_cfg.enable && (state == PPS_ARMED) && (slot.sample_n == next_pulse.sample_n) && (slot.cycle == next_pulse.cycle);
 
-  // A written time counts only when it is at least two samples ahead of the pulse end
-  assign pending_ahead = (pending.first_sample > slot.sample_n + SAMPLE_N_W'(1));
+  // A written time counts only when it lies 2 to 2^47 - 1 samples after the pulse end, modulo the
+  // counter. Two subtracts side by side give the bounds, each with the depth of one compare
+  assign limit_lead = pending_limit - slot.sample_n;
+  assign first_lead = pending.first_sample - slot.sample_n;
+  assign pending_ahead = !limit_lead[SAMPLE_N_W-1] && !first_lead[SAMPLE_N_W-1];
 
   assign cycle_sum = {1'b0, last_pulse.cycle} + {1'b0, step_cycles};
   assign cycle_carry = (cycle_sum >= (CYCLE_W + 1)'(CYCLES_PER_SAMPLE));

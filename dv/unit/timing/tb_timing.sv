@@ -14,6 +14,8 @@ module tb_timing;
   localparam int HALF_PERIOD_PS = 1528;
   localparam int WATCHDOG = 3_000_000;
   localparam longint START_SAMPLE = 64'h1_0000_0000 - 64'd700;
+  localparam longint WRAP = 64'h1_0000_0000_0000;
+  localparam longint HALF_RANGE = WRAP / 2;
   localparam int SCHEDULE_SETTLE = 4;
 
   logic clk;
@@ -86,26 +88,35 @@ module tb_timing;
     if (cycle >= WATCHDOG) $fatal(1, "%s: watchdog at cycle %0d", test_name, cycle);
   end
 
-  // Slot bus with uniform slots, crossing a 32-bit sample boundary
+  // Slot bus with uniform slots, crossing a 32-bit sample boundary. The model counts samples past the
+  // 48-bit wrap in sample_count, and the unit sees them modulo the counter
+  longint sample_count;
   sample_n_t sample_now;
   int slot_cycle;
+  bit restart_request;
+  longint restart_sample;
   longint edge_time[$];
   longint edge_slot[$];
 
+  assign sample_now = SAMPLE_N_W'(sample_count);
   assign slot.sample_n = sample_now;
   assign slot.cycle = CYCLE_IN_SLOT_W'(slot_cycle);
   assign slot.slot_start = (slot_cycle == 0);
   assign slot.sample = '0;
 
   initial begin
-    sample_now = SAMPLE_N_W'(START_SAMPLE);
+    sample_count = START_SAMPLE;
     slot_cycle = 0;
+    restart_request = 1'b0;
   end
 
   always @(posedge clk) begin
-    if (slot_cycle == CPS - 1) begin
-      slot_cycle <= 0;
-      sample_now <= sample_now + 1'b1;
+    if (restart_request) begin
+      slot_cycle   <= 0;
+      sample_count <= restart_sample;
+    end else if (slot_cycle == CPS - 1) begin
+      slot_cycle   <= 0;
+      sample_count <= sample_count + 1;
     end else begin
       slot_cycle <= slot_cycle + 1;
     end
@@ -113,7 +124,12 @@ module tb_timing;
 
   // Slot time in core cycles of the cycle that starts at each edge
   function automatic longint slot_time();
-    return longint'(sample_now) * CPS + longint'(slot_cycle);
+    return sample_count * CPS + longint'(slot_cycle);
+  endfunction
+
+  // Samples from one counter value forward to another, modulo the counter
+  function automatic longint distance(sample_n_t from, sample_n_t to);
+    return longint'(SAMPLE_N_W'(to - from));
   endfunction
 
   always @(posedge clk) begin
@@ -126,8 +142,14 @@ module tb_timing;
     end
   end
 
-  function automatic longint to_time(sample_n_t sample_n, int slot_cycle_value);
-    return longint'(sample_n) * CPS + longint'(slot_cycle_value);
+  // Slot time of a counter value at or after the current sample
+  function automatic longint time_ahead(sample_n_t sample_n, int slot_cycle_value);
+    return (sample_count + distance(sample_now, sample_n)) * CPS + longint'(slot_cycle_value);
+  endfunction
+
+  // Slot time of a counter value at or before the current sample
+  function automatic longint time_behind(sample_n_t sample_n, int slot_cycle_value);
+    return (sample_count - distance(sample_n, sample_now)) * CPS + longint'(slot_cycle_value);
   endfunction
 
   // 1PPS reference model, stepped once per cycle
@@ -169,24 +191,33 @@ module tb_timing;
     pps_active_last = 1'b0;
   endfunction
 
-  // A written time is taken when its sample is two ahead of the pulse end, and dropped when it is not
+  // A written sample is taken when it lies 2 to 2^47 - 1 samples after the sample of the pulse end
+  function automatic bit written_ahead(sample_n_t written, longint end_sample);
+    longint ahead;
+    ahead = distance(SAMPLE_N_W'(end_sample), written);
+    return ahead >= 2 && ahead < HALF_RANGE;
+  endfunction
+
+  // The unit may decide up to SCHEDULE_SETTLE cycles after the pulse end, so count a written time that
+  // the rule takes at one end of that span and drops at the other as ambiguous
   function automatic void model_schedule(longint now);
-    longint written_sample;
+    sample_n_t written_sample;
+    bit taken_early;
+    bit taken_late;
     bit use_time;
     use_time = 1'b0;
     if (model_pending) begin
       model_pending    = 1'b0;
       model_period     = model_steer.period;
       model_correction = model_steer.correction;
-      written_sample   = model_steer.first / CPS;
-      if (written_sample >= (now + SCHEDULE_SETTLE) / CPS + 2) begin
-        use_time = 1'b1;
-      end else if (written_sample > now / CPS + 1) begin
-        ambiguous++;
-      end
+      written_sample   = SAMPLE_N_W'(model_steer.first / CPS);
+      taken_early      = written_ahead(written_sample, now / CPS);
+      taken_late       = written_ahead(written_sample, (now + SCHEDULE_SETTLE) / CPS);
+      if (taken_early && taken_late) use_time = 1'b1;
+      else if (taken_early != taken_late) ambiguous++;
     end
     if (use_time) begin
-      model_next  = model_steer.first;
+      model_next  = (now / CPS + distance(SAMPLE_N_W'(now / CPS), written_sample)) * CPS + model_steer.first % CPS;
       model_state = MODEL_WAIT_EDGE;
     end else if (model_period == 0) begin
       model_state = MODEL_DONE;
@@ -217,7 +248,7 @@ module tb_timing;
 
   function automatic void model_enable(longint now);
     model_state      = MODEL_WAIT_EDGE;
-    model_next       = to_time(pps_cfg.first_sample, int'(pps_cfg.cycle));
+    model_next       = time_ahead(pps_cfg.first_sample, int'(pps_cfg.cycle));
     model_period     = longint'(pps_cfg.period);
     model_correction = longint'(pps_cfg.correction);
     model_pending    = 1'b0;
@@ -446,7 +477,7 @@ module tb_timing;
   endtask
 
   task automatic expect_stamp(longint stamp, string label);
-    check(to_time(time_mark_status.sample_n, int'(time_mark_status.cycle)) == stamp,
+    check(time_behind(time_mark_status.sample_n, int'(time_mark_status.cycle)) == stamp,
           $sformatf("%s: stamp %0d/%0d, expected slot time %0d", label, time_mark_status.sample_n,
                     time_mark_status.cycle, stamp));
   endtask
@@ -538,6 +569,92 @@ module tb_timing;
     compare_edges("after reset");
   endtask
 
+  // Restart sample time at a sample, with the unit held in reset
+  task automatic restart_at(longint sample);
+    pps_cfg.enable = 1'b0;
+    model_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    restart_sample = sample;
+    restart_request = 1'b1;
+    @(negedge clk);
+    restart_request = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    $display("%s: sample time restarted at %h", test_name, sample_now);
+  endtask
+
+  // Run until a sample, stepping the model
+  task automatic run_until(longint sample);
+    while (sample_count < sample) tick();
+  endtask
+
+  // Write a steer in the next cycle
+  task automatic steer_at(longint first, int period);
+    steer_values.first = first;
+    steer_values.period = longint'(period);
+    steer_values.correction = 0;
+    steer_now = 1'b1;
+    tick();
+    $display("%s: steer to sample %h written at sample %h", test_name, SAMPLE_N_W'(first / CPS), sample_now);
+  endtask
+
+  // A pulse train that steps across the wrap of the sample counter
+  task automatic wrap_train(string label, int period, int correction, int width, longint first_sample, int first_cycle);
+    restart_at(WRAP - 3000);
+    start_pps(int'(first_sample - sample_count), period, correction, width, 1'b0, first_cycle);
+    check(pps_cfg.first_sample == SAMPLE_N_W'(first_sample), $sformatf(
+          "%s: first time set to %h", label, pps_cfg.first_sample));
+    run_until(WRAP + 1500);
+    stop_pps();
+    check(expected_edges.size() > 0 && expected_edges[$] >= WRAP * CPS, $sformatf(
+          "%s: no pulse due after the wrap", label));
+    compare_edges(label);
+  endtask
+
+  // Pulse trains and steer writes across the wrap, and written times 2^47 samples ahead
+  task automatic test_wrap();
+    int period;
+    int first_cycle;
+    longint first_edge;
+    ambiguous = 0;
+
+    // Step onto the last cycle before the wrap with a pulse that spans it, and onto sample 0
+    wrap_train("train onto the last cycle", 400, 0, 2 * int'(CPS) + 3, WRAP - 1 - 6 * 400, int'(CPS) - 1);
+    wrap_train("train onto sample 0", 400, 0, 5, WRAP - 6 * 400, 0);
+    period = random_range(200, 600);
+    first_cycle = random_range(0, int'(CPS) - 1);
+    wrap_train($sformatf("train of period %0d", period), period, random_range(-int'(CPS) * 3, int'(CPS) * 3),
+               random_range(1, 60), WRAP - 2 * period - longint'(random_range(0, period)), first_cycle);
+
+    // Steer from before the wrap to after it, then to a time before it that is past
+    restart_at(WRAP - 3000);
+    start_pps(int'(WRAP - 2900 - sample_count), 1000, 0, 4, 1'b0, 0);
+    run_until(WRAP - 1500);
+    steer_at((WRAP + 500) * CPS, 1000);
+    run_until(WRAP + 300);
+    steer_at((WRAP - 500) * CPS, 1000);
+    run_until(WRAP + 3200);
+    stop_pps();
+    compare_edges("steer across the wrap");
+
+    // Drop a written time 2^47 samples after the pulse end and take one 2^47 - 1 after it
+    restart_at(WRAP - 3000);
+    start_pps(100, 1000, 0, 2, 1'b0, 0);
+    while (actual_edges.size() == 0) tick();
+    first_edge = actual_edges[$] / CPS;
+    ticks(20);
+    steer_at((first_edge + 1000 + HALF_RANGE) * CPS, 1000);
+    while (actual_edges.size() == 1) tick();
+    ticks(20);
+    steer_at((first_edge + 2000 + HALF_RANGE - 1) * CPS, 1000);
+    run_until(first_edge + 4200);
+    stop_pps();
+    compare_edges("written times half the counter ahead");
+
+    check(ambiguous == 0, "a written time fell between the rules");
+  endtask
+
   initial begin
     string seed_name;
     if (!$value$plusargs("test=%s", test_name)) test_name = "timing_pps";
@@ -559,6 +676,7 @@ module tb_timing;
       "timing_steer": test_steer();
       "timing_mark":  test_mark();
       "timing_reset": test_reset();
+      "timing_wrap":  test_wrap();
       default:        check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);

@@ -22,3 +22,7 @@ timing_mark_SEEDS := amber birch
 TESTS += timing_reset
 timing_reset_BENCH := timing
 timing_reset_SEEDS := amber birch
+
+TESTS += timing_wrap
+timing_wrap_BENCH := timing
+timing_wrap_SEEDS := amber birch
