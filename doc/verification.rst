@@ -297,6 +297,10 @@ Tests
    * - ``timing_reset``
      - Reset in mid-pulse with a mark pending, then the output enabled and a mark stamped in the first
        cycle after it
+   * - ``timing_wrap``
+     - Pulse trains that step across the wrap of the sample counter, a steer written before the wrap
+       for a time after it and one written after it for a time before it, and written times 2^47 and
+       2^47 - 1 samples after the pulse end
    * - ``regfile_map``
      - Reset value, write mask and source of every register
    * - ``regfile_race``
@@ -323,6 +327,10 @@ Tests
      - Raw capture contents and sample numbers for both sources
        and a capture of zero blocks after a one-block capture, which clears the block count and
        writes nothing
+   * - ``dma_raw_wrap``
+     - Captures armed before the wrap of the sample counter for a start after it, blocks that run
+       across the wrap with every sample in order, and a start just before the wrap armed after it,
+       for both sources
    * - ``dma_reset``
      - Core reset in mid-burst with the memory reset with it, a write in the first cycle after reset
    * - ``dma_ring_full``
@@ -1028,10 +1036,6 @@ The rows that needed new checks, and the rows that are not killed, are these:
      - ``meas_latch``
      - A skipped epoch must have been less than three samples ahead when the latch became free, and
        grids with periods of two and three samples land epochs exactly three samples ahead
-   * - M05
-     - ``dma_raw``
-     - The search for a decimated sample is bounded, so the fault fails checks and then the cycle
-       watchdog, where the test used to loop in zero simulated time
    * - M18
      - ``regfile_race``
      - Back-to-back write data, each address following its data by zero to four cycles while
@@ -1068,8 +1072,9 @@ The rows that needed new checks, and the rows that are not killed, are these:
        fires in survey. No stale sample reaches the slot bus in that test,
        because the write side stays busy while it sees the read side's flush
 
-Row M16 left the table because the reworked channel manager no longer has its line, and row M42
-because the reset-clean FIFO handshake no longer has its line. Rows M31 to M36
+Row M16 left the table because the reworked channel manager no longer has its line, row M42
+because the reset-clean FIFO handshake no longer has its line, and row M05 because the raw capture's
+start test became a compare modulo the sample counter. Rows M31 to M36
 were drawn for the acquisition engine and the secondary-code synchronizer, and rows M37 to M40 for the
 timing unit, the dump records and the run-time blanking threshold. The runner counts a mutant as
 killed when a run prints an error line or a closing count with a failure, or when the watchdog fires.

@@ -40,6 +40,7 @@ module kg_raw_capture
   sample_n_t sample_n;
   raw_sample_t fifo_sample;
   logic [DECIM_W-1:0] decim_sample;
+  sample_n_t start_lead;
   logic take;
   logic last_of_block;
   logic [INDEX_W-1:0] index;
@@ -71,8 +72,10 @@ module kg_raw_capture
     end
   end
 
-  // Gate the samples of the capture
-  assign take = sample_valid && ((state == RAW_RUN) || (state == RAW_WAIT && sample_n >= start_sample)) && cfg.arm;
+  // Gate the samples of the capture. A sample is at or after the start when it lies less than 2^47
+  // samples past it, modulo the counter
+  assign start_lead = sample_n - start_sample;
+  assign take = sample_valid && ((state == RAW_RUN) || (state == RAW_WAIT && !start_lead[SAMPLE_N_W-1])) && cfg.arm;
   assign last_of_block = (source == RAW_SOURCE_DECIM) ? (index == INDEX_W'(DECIM_PER_BLOCK - 1)) :
       (index == INDEX_W'(FIFO_PER_BLOCK - 1));
 

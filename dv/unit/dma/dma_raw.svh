@@ -1,12 +1,14 @@
-// Raw capture blocks from both sample sources
+// Raw capture blocks from both sample sources, and across the wrap of the sample counter
 
 if (1) begin : dma_raw
   bit selected = kg_tb_test_pkg::picked("dma_raw");
+  bit selected_wrap = kg_tb_test_pkg::picked("dma_raw_wrap");
 
   localparam int WATCHDOG_CYCLES = 600_000;
   localparam longint RAW_BASE = 64'h30_0000_0000;
   localparam int RAW_SIZE = 8;
   localparam int DECIM_W = 4;
+  localparam longint WRAP = 64'h1_0000_0000_0000;
 
   string seed_name;
   int unsigned seed;
@@ -14,10 +16,15 @@ if (1) begin : dma_raw
   longint expected_seq;
 
   // Stop a hung run
-  initial if (selected) begin
+  initial if (selected || selected_wrap) begin
     repeat (WATCHDOG_CYCLES) @(posedge h.clk);
-    $fatal(1, "dma_raw: watchdog after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "%s: watchdog after %0d cycles", kg_tb_test_pkg::test_name(), WATCHDOG_CYCLES);
   end
+
+  // Sample number modulo the 48-bit counter
+  function automatic longint wrapped(longint n);
+    return longint'(sample_n_t'(n));
+  endfunction
 
   function automatic int bits_of(raw_source_e source);
     return (source == RAW_SOURCE_DECIM) ? DECIM_W : RAW_SAMPLE_W;
@@ -61,12 +68,12 @@ if (1) begin : dma_raw
     h.check(longint'(block[63:32]) == expected_seq, $sformatf("%s: seq %0d, want %0d", name, block[63:32], expected_seq
             ));
     h.check(block[127:112] == '0, $sformatf("%s: reserved bits", name));
-    h.check(sample == first, $sformatf("%s: first sample %0d, want %0d", name, sample, first));
+    h.check(sample == wrapped(first), $sformatf("%s: first sample %0d, want %0d", name, sample, wrapped(first)));
     expected_seq++;
     for (int k = 0; k < count; k++) begin
       longint n;
       logic [7:0] want;
-      n = first + longint'(k) * step_of(source);
+      n = wrapped(first + longint'(k) * step_of(source));
       if (source == RAW_SOURCE_DECIM) want = 8'(h.decim_history[n][antenna]);
       else want = 8'(h.raw_history[n][antenna]);
       for (int b = 0; b < width; b++) begin
@@ -92,7 +99,7 @@ if (1) begin : dma_raw
 
     // Search one decimation step only, so a missing sample fails a check instead of looping in zero time
     for (longint n = start; n < start + DECIMATION; n++) begin
-      if (h.decim_history.exists(n)) return n;
+      if (h.decim_history.exists(wrapped(n))) return wrapped(n);
     end
     h.check(0, $sformatf("no decimated sample within %0d samples of %0d", DECIMATION, start));
     return start;
@@ -115,15 +122,19 @@ if (1) begin : dma_raw
 
   // Counted capture from a future start sample
   task automatic counted(raw_source_e source, int antenna, int blocks);
-    longint start;
+    counted_from(source, antenna, longint'(h.sample_now) + 37, blocks);
+  endtask
+
+  task automatic counted_from(raw_source_e source, int antenna, longint start, int blocks);
     longint first;
     entry_t block;
     int captured_antenna;
     string name;
     name = $sformatf("counted %s", source.name());
     captured_antenna = (NUM_ANTENNAS > 1) ? antenna : 0;
-    start = longint'(h.sample_now) + 37;
-    $display("dma_raw: %s, antenna %0d, start %0d, %0d blocks", name, antenna, start, blocks);
+    start = wrapped(start);
+    $display("%s: %s, antenna %0d, start %0d at sample %0d, %0d blocks", kg_tb_test_pkg::test_name(), name,
+             antenna, start, h.sample_now, blocks);
     arm(source, antenna, start, blocks, 1'b0);
     repeat (3) @(posedge h.clk);
     h.check(h.raw_status.busy, "busy not set");
@@ -257,6 +268,87 @@ if (1) begin : dma_raw
     h.check(h.ring_status[RING_RAW].drop_count == 0, "raw ring dropped blocks");
     h.check(h.mem.errors == 0, "memory model protocol errors");
     $display("dma_raw: %0d passed, %0d failed", h.checks - h.errors, h.errors + h.mem.errors);
+    $finish;
+  end
+
+  // Move sample time between two samples while no capture runs. The sample numbers come round again,
+  // so forget the samples sent so far
+  task automatic move_time(longint sample);
+    @(negedge h.clk);
+    h.sample_now = sample_n_t'(sample);
+    h.raw_history.delete();
+    h.decim_history.delete();
+    $display("dma_raw_wrap: sample time moved to %h", h.sample_now);
+  endtask
+
+  // Counted capture from a start sample already past, across the wrap
+  task automatic past_start(raw_source_e source, int antenna, longint start, int blocks);
+    longint armed_at;
+    longint first;
+    longint lead;
+    entry_t block;
+    int captured_antenna;
+    string name;
+    name = $sformatf("past start %s", source.name());
+    captured_antenna = (NUM_ANTENNAS > 1) ? antenna : 0;
+    armed_at = longint'(h.sample_now);
+    $display("dma_raw_wrap: %s, start %0d at sample %0d, %0d blocks", name, wrapped(start), armed_at, blocks);
+    arm(source, antenna, wrapped(start), blocks, 1'b0);
+    for (int b = 0; b < blocks; b++) begin
+      take_block(block);
+      if (b == 0) begin
+        first = longint'({block[111:96], block[95:64]});
+        lead = wrapped(first - armed_at);
+        h.check(lead >= 1 && lead <= 2 * step_of(source) + 1, $sformatf("%s: first sample %0d after arm at %0d", name,
+                                                                         first, armed_at));
+        h.check(first == first_at(first, source), $sformatf("%s: first sample not a source sample", name));
+      end
+      check_block(block, first + longint'(b) * per_block(source) * step_of(source), per_block(source), source,
+                  captured_antenna, $sformatf("%s block %0d", name, b));
+    end
+    repeat (20) @(posedge h.clk);
+    h.check(!h.raw_status.busy, "busy after the last block");
+    h.check(int'(h.ring_status[RING_RAW].write_index) == read_index, "extra block written");
+    disarm();
+  endtask
+
+  initial if (selected_wrap) begin
+    int blocks;
+    if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "amber";
+    seed = h.seed_of(seed_name);
+    void'($urandom(seed));
+    $display("dma_raw_wrap: build %s, seed %s (%0d)", BUILD_NAME, seed_name, seed);
+
+    h.reset_for(5);
+    h.setup_ring(RING_RAW, RAW_BASE, RAW_SIZE, 1'b0, 0);
+    h.enable_ring(RING_RAW, 1'b1);
+    h.mem.w_half_mode = 1;
+    read_index = 0;
+    expected_seq = 0;
+    h.sample_now = sample_n_t'(WRAP - 300);
+    h.samples_on = 1'b1;
+    repeat (10 * CYCLES_PER_SAMPLE) @(posedge h.clk);
+
+    // Arm before the wrap for a start after it
+    counted_from(RAW_SOURCE_FIFO, 0, 100, 1);
+    move_time(WRAP - 300);
+    counted_from(RAW_SOURCE_DECIM, 1, 100, 1);
+
+    // Capture blocks that run across the wrap
+    move_time(WRAP - 600);
+    blocks = 300 / per_block(RAW_SOURCE_FIFO) + 2;
+    counted_from(RAW_SOURCE_FIFO, 1, WRAP - 300, blocks);
+    move_time(WRAP - 600);
+    blocks = 300 / (per_block(RAW_SOURCE_DECIM) * DECIMATION) + 2;
+    counted_from(RAW_SOURCE_DECIM, 0, WRAP - 300, blocks);
+
+    // A start just before the wrap is past once the counter has wrapped
+    past_start(RAW_SOURCE_DECIM, 1, WRAP - 20, 1);
+    past_start(RAW_SOURCE_FIFO, 0, WRAP - 20, 1);
+
+    h.check(h.ring_status[RING_RAW].drop_count == 0, "raw ring dropped blocks");
+    h.check(h.mem.errors == 0, "memory model protocol errors");
+    $display("dma_raw_wrap: %0d passed, %0d failed", h.checks - h.errors, h.errors + h.mem.errors);
     $finish;
   end
 end

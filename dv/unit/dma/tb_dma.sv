@@ -23,7 +23,7 @@ module tb_dma;
   // Stop when +test names no test of this testbench
   initial begin
     case (kg_tb_test_pkg::test_name())
-      "dma_rings", "dma_raw", "dma_reset", "dma_ring_full", "dma_burst": ;
+      "dma_rings", "dma_raw", "dma_raw_wrap", "dma_reset", "dma_ring_full", "dma_burst": ;
       default:
       $fatal(1, "tb_dma: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase

@@ -15,6 +15,10 @@ TESTS += dma_raw
 dma_raw_BENCH := dma
 dma_raw_SEEDS := amber birch
 
+TESTS += dma_raw_wrap
+dma_raw_wrap_BENCH := dma
+dma_raw_wrap_SEEDS := amber birch
+
 TESTS += dma_reset
 dma_reset_BENCH := dma
 dma_reset_SEEDS := amber birch
