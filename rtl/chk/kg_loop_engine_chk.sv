@@ -256,9 +256,13 @@ module kg_loop_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n) update_pending && !backpressure |->
       cycle - update_expect.accept_time <= TIME_W'(LATENCY_LIMIT));
 
-  // Update leaves before its apply sample
+  // Update leaves before its apply sample, modulo the counter
+  sample_n_t apply_lead;
+  assign apply_lead = update_apply_sample - sample_n;
+
   a_update_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) update_fire && time_running |-> update_apply_sample > sample_n);
+  assert property (@(posedge clk) disable iff (!rst_n) update_fire && time_running |->
+      apply_lead != '0 && !apply_lead[SAMPLE_N_W-1]);
 
   // Loss events only for live dumps
   a_loss_channel :
