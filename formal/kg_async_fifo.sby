@@ -1,30 +1,37 @@
 [tasks]
 depth4
-flush
+flush events
+flush_reach events
 
 [options]
-mode prove
+depth4: mode prove
+flush: mode prove
+flush_reach: mode cover
+flush_reach: depth 40
 depth4: multiclock on
 
 [engines]
-abc pdr
+depth4: abc pdr
+flush: abc pdr
+flush_reach: smtbmc yices
 
 [script]
 depth4: read_slang -G DEPTH=4 -G WIDTH=1 kg_sync_2ff.sv kg_async_fifo.sv kg_async_fifo_formal.sv --top kg_async_fifo_formal
 depth4: prep -top kg_async_fifo_formal
 flush: read_slang -G DEPTH=4 -G RD_EDGES_MIN=6 -G RD_EDGES_MAX=10 -G READ_EDGES=2 kg_sync_2ff_skew.sv kg_async_fifo.sv kg_async_fifo_flush_formal.sv --top kg_async_fifo_flush_formal
+flush_reach: read_slang -G DEPTH=4 -G RD_EDGES_MIN=6 -G RD_EDGES_MAX=10 -G READ_EDGES=2 -G CHECK_REACH=1 kg_sync_2ff_skew.sv kg_async_fifo.sv kg_async_fifo_flush_formal.sv --top kg_async_fifo_flush_formal
 # Choose the late bits of both synchronizer words freely on every edge
-flush: cutpoint kg_async_fifo_flush_formal/w:u_fifo.u_sync_to_read.late kg_async_fifo_flush_formal/w:u_fifo.u_sync_to_write.late
-flush: select -assert-count 2 t:$anyseq
-flush: prep -top kg_async_fifo_flush_formal
+events: cutpoint kg_async_fifo_flush_formal/w:u_fifo.u_sync_to_read.late kg_async_fifo_flush_formal/w:u_fifo.u_sync_to_write.late
+events: select -assert-count 2 t:$anyseq
+events: prep -top kg_async_fifo_flush_formal
 # Make each gated clock of the flush harness an enable of the global clock, and leave each settling
-# flag to the harness, which allows it only after enough write edges since the side's reset
-flush: flatten
-flush: formalff -declockgate
-flush: opt_expr -mux_undef
-flush: opt_clean
-flush: select -assert-none t:$dlatch
-flush: cutpoint kg_async_fifo_flush_formal/w:u_fifo.rd_settled kg_async_fifo_flush_formal/w:u_fifo.wr_settled
+# flag to the harness, whose assumptions say when it may rise
+events: flatten
+events: formalff -declockgate
+events: opt_expr -mux_undef
+events: opt_clean
+events: select -assert-none t:$dlatch
+events: cutpoint kg_async_fifo_flush_formal/w:u_fifo.rd_settled kg_async_fifo_flush_formal/w:u_fifo.wr_settled
 
 [files]
 ../rtl/common/kg_sync_2ff.sv

@@ -7,6 +7,8 @@ module kg_async_fifo_flush_formal #(
     parameter int READ_EDGES = 2,
     parameter int RD_SETTLE_WRITES = 4,
     parameter int WR_SETTLE_WRITES = 3,
+    parameter int RD_SETTLE_READS = 4,
+    parameter bit CHECK_REACH = 1'b0,
     localparam int ADDR_W = $clog2(DEPTH),
     localparam int LEVEL_W = ADDR_W + 1,
     localparam int COUNT_W = LEVEL_W + 1,
@@ -51,6 +53,9 @@ module kg_async_fifo_flush_formal #(
   logic [LEVEL_W+2:0] write_word_before;
   logic [        2:0] rd_reset_writes = '0;
   logic [        2:0] wr_reset_writes = '0;
+  logic [        2:0] rd_reset_reads = '0;
+  logic               rd_settled_stopped = 1'b0;
+  logic               wr_reset_edge = 1'b1;
 
   // Gate one global clock into the two FIFO clocks
   // The script turns each gate into a clock enable, so a step of the proof is one clock event:
@@ -106,6 +111,9 @@ module kg_async_fifo_flush_formal #(
   // edges hold four write edges while the clocks keep their ratio through the handshake, which
   // kg_async_fifo_chk asserts (a_rd_settle_writes). A write edge in the step of a read reset edge
   // is not counted.
+  // The read side may also settle with no write edge since its reset, when the write clock has
+  // stopped with the write side idle or in reset, but only after RD_SETTLE_READS read edges. It then
+  // stays settled until its next reset.
   always_ff @(posedge clock) begin
     if (rd_tick && !rd_rst_n) rd_reset_writes <= '0;
     else if (wr_tick && rd_reset_writes != 3'(RD_SETTLE_WRITES)) rd_reset_writes <= rd_reset_writes + 1'b1;
@@ -113,8 +121,21 @@ module kg_async_fifo_flush_formal #(
     else if (wr_tick && wr_reset_writes != 3'(WR_SETTLE_WRITES)) wr_reset_writes <= wr_reset_writes + 1'b1;
   end
 
+  always_ff @(posedge clock) begin
+    if (rd_tick && !rd_rst_n) rd_reset_reads <= '0;
+    else if (rd_tick && rd_reset_reads != 3'(RD_SETTLE_READS)) rd_reset_reads <= rd_reset_reads + 1'b1;
+    if (wr_tick) wr_reset_edge <= !wr_rst_n;
+    if (rd_tick && !rd_rst_n) rd_settled_stopped <= 1'b0;
+    else if (u_fifo.rd_settled && rd_reset_writes == '0) rd_settled_stopped <= 1'b1;
+  end
+
   always_comb begin
-    if (u_fifo.rd_settled) assume (rd_reset_writes == 3'(RD_SETTLE_WRITES));
+    if (u_fifo.rd_settled) begin
+      assume (rd_reset_writes == 3'(RD_SETTLE_WRITES) || rd_settled_stopped ||
+              (rd_reset_writes == '0 && rd_reset_reads == 3'(RD_SETTLE_READS) &&
+               (wr_reset_edge || !u_fifo.wr_busy)));
+    end
+    if (rd_settled_stopped) assume (u_fifo.rd_settled);
     if (u_fifo.wr_settled) assume (wr_reset_writes == 3'(WR_SETTLE_WRITES));
   end
 
@@ -231,6 +252,19 @@ module kg_async_fifo_flush_formal #(
     always_comb begin
       if (rd_started && wr_started && u_fifo.storage[index]) begin
         a_marked_slot : assert (watch_armed && !watch_in_reset && ADDR_W'(index) == watch_index[ADDR_W-1:0]);
+      end
+    end
+  end
+
+  // Reach settlings with the write clock stopped, and a read after one
+  if (CHECK_REACH) begin : g_reach
+    always_comb begin
+      if (rd_started && wr_started && rd_tick && u_fifo.rd_settled && !rd_settled_stopped && rd_reset_writes == '0) begin
+        c_settle_stopped_idle : cover (!wr_reset_edge);
+        c_settle_stopped_reset : cover (wr_reset_edge);
+      end
+      if (rd_started && wr_started && rd_settled_stopped && rd_tick && read && rd_data) begin
+        c_stopped_read : cover (1'b1);
       end
     end
   end

@@ -177,22 +177,37 @@ module kg_async_fifo_chk #(
 
   // Check that the read side settles only after four write edges since its reset
   // The flush proof takes this in place of the read settling count, which gives it only while the
-  // write clock keeps its ratio to the read clock.
+  // write clock keeps its ratio to the read clock. A write clock that has not ticked since the reset
+  // is let through while the write side is idle or in reset, because that side then has no old
+  // echo in flight and shows the read side one unchanging state. The proof allows the same case.
   localparam int RD_SETTLE_WRITES = 4;
 
   int unsigned wr_ticks;
   int unsigned rd_reset_ticks;
+  logic        wr_reset_edge;
+  logic        wr_stopped_quiet;
 
-  always_ff @(posedge wr_clk) wr_ticks <= wr_ticks + 1;
+  always_ff @(posedge wr_clk) begin
+    wr_ticks      <= wr_ticks + 1;
+    wr_reset_edge <= !wr_rst_n;
+  end
 
   always_ff @(posedge rd_clk) begin
     if (!rd_rst_n) rd_reset_ticks <= wr_ticks;
   end
 
+  assign wr_stopped_quiet = wr_ticks == rd_reset_ticks && (wr_reset_edge || !wr_busy);
+
   a_rd_settle_writes :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
-      rd_settled |-> wr_ticks - rd_reset_ticks >= RD_SETTLE_WRITES)
+      $rose(rd_settled) && !wr_stopped_quiet |-> wr_ticks - rd_reset_ticks >= RD_SETTLE_WRITES)
   else $error("read side settled %0d write clock edges after its reset", wr_ticks - rd_reset_ticks);
+
+  c_rd_settle_writes :
+  cover property (@(posedge rd_clk) disable iff (!rd_rst_n) $rose(rd_settled) && !wr_stopped_quiet);
+
+  c_rd_settle_stopped :
+  cover property (@(posedge rd_clk) disable iff (!rd_rst_n) $rose(rd_settled) && wr_stopped_quiet);
 
   c_flush_done :
   cover property (@(posedge rd_clk) disable iff (!rd_rst_n) $fell(rd_busy));
