@@ -82,6 +82,12 @@ Tests
        late: write resets of one and more cycles at every pointer value, in mid-traffic and while full,
        read resets and flushes, and random lateness on both words. No sample taken in or before a
        reset is delivered, the level never exceeds the depth, and order holds
+   * - ``afifo_stopped_clock``
+     - The sample FIFO alone, with the write clock stopped for at least 200 core cycles across a read
+       reset, on an idle FIFO and in a write reset released during or after the stop, also with random
+       lateness on both words. The read side stays busy until the clock runs again, no sample from
+       before the reset is delivered, order holds, and the first sample delivered is taken within 12
+       sample cycles of the restart
    * - ``fe_realign``
      - Antenna 0 reset re-pairing antenna 1, realignment events and counts
    * - ``fe_rate_offset``
@@ -544,6 +550,8 @@ Invariants and corner cases
      - ``fe_reset_tail``, ``kg_async_fifo_flush``
    * - An antenna reset whose request bit reaches the core one edge after the pointer bits
      - ``afifo_reset_skew``, ``kg_async_fifo_flush``
+   * - A core reset while a sample clock is stopped, on an idle FIFO or in an antenna reset
+     - ``afifo_stopped_clock``, ``kg_async_fifo_flush``
    * - A measurement schedule cleared with an epoch armed or far ahead, and set again
      - ``meas_realign``, ``top_meas_realign``
    * - A push into a full job queue
@@ -1184,14 +1192,22 @@ proof, so the induction proves them together with ``a_dump_order``.
      - ``kg_async_fifo``, 1 bit wide, depth 4, two clocks with at least two read edges in every write
        period, resets of both sides and read flushes started in any cycle, any bit of either
        synchronizer word taken one edge late in any step, settling flags free once the other clock has
-       ticked four times (read side) or three times (write side) since the side's reset
+       ticked four times (read side) or three times (write side) since the side's reset, and the read
+       side's also after four read edges with no write edge while the write side is idle or in reset
      - A followed write is read only in its place (``a_watch_place``), once (``a_watch_once``), never
        after a flush that follows it on both sides (``a_watch_not_old``), and is there when its place
        is read before such a flush (``a_watch_present``). A sample offered in a reset cycle is never
        stored or read (``a_marked_slot``, ``a_watch_taken``). The read side is never ahead of the write
        side (``a_read_behind``) and its level never exceeds the depth (``a_level_bound``)
      - unbounded (PDR)
-     - pass, 188 s
+     - pass, 174 s
+   * - ``kg_async_fifo_flush_reach``
+     - The flush proof's harness
+     - The read side settles with the write clock stopped and the write side idle
+       (``c_settle_stopped_idle``) or in reset (``c_settle_stopped_reset``), and the followed write is
+       read after such a settling (``c_stopped_read``)
+     - cover, 40 steps
+     - reached at steps 23, 5 and 26, 2.9 s
    * - ``kg_rr_pick_width3``, ``_width5``, ``_width8``
      - ``kg_codegen_rr_pick`` with the code generator's pointer rule, 3, 5 and 8 requesters
      - A held request waits fewer than WIDTH cycles of an open port (``a_wait_bound``), and only a
@@ -1309,7 +1325,9 @@ run under heavier load. ``kg_dump_queue_order_survey`` had 4 events per lane que
 s), and its row comes from a later run of the dump queue's proofs alone, at 16 events, in which the
 lite order proof took 27.1 s. A last run of all 22 proofs with it, at the same load, passed in 491 s
 of wall time and 478 s of processor time (8.0 minutes), with 104.5 s for the flush proof and 147.0 s
-for ``kg_dump_queue_order_survey``.
+for ``kg_dump_queue_order_survey``. The rows of ``kg_async_fifo_flush`` and
+``kg_async_fifo_flush_reach`` come from a later run of the FIFO's three tasks alone, after the
+stopped write clock was added to the harness.
 
 The channel manager's rows come from a run of ``formal/run.sh`` after the shared reacquisition window
 was added. With that change, the owner, wait and release proofs first failed at step 10. A channel
@@ -1370,7 +1388,9 @@ side's flag rise only after four write edges since the read reset ended and the 
 after three write edges since the write reset ended. The FIFO instance is then the same for both
 builds, whose FIFOs differ only in their settling counts, and the checker assertion
 ``a_rd_settle_writes`` shows in every simulation that the read side's real count gives its four
-write edges. The proof depends on the minimum clock ratio. With the
+write edges. The harness also lets the read side's flag rise with no write edge since the read
+reset, after four read edges, while the write side is idle or in reset, which is the stopped sample
+clock of the specification. The proof depends on the minimum clock ratio. With the
 flags cut and one read edge allowed in a write period, a BMC run of the same harness failed
 ``a_read_behind`` at step 20, and with free clocks ``a_watch_not_old`` failed at step 13. The harness follows one write, marked
 as the only one in the stream, and counts writes and reads since each side last left a handshake. The
@@ -1432,6 +1452,24 @@ was gated at step 1 (``a_marked_slot``). No simulation test shows the acknowledg
 hole, because ``afifo_reset_skew`` passed on the RTL without the extra busy cycle. The settling also
 makes each acknowledgment answer the request it is taken for, which the architecture asks of the
 handshake.
+
+A sample clock may stop while its FIFO is idle. A core reset in the stop then lets the read side
+settle after its read edges alone, and the write side, frozen, shows it one state that no old echo
+can change. A write side held in reset has cleared its synchronizers and has no echo either.
+``a_rd_settle_writes`` therefore checks its four write edges only when the write clock has ticked
+since the read reset or the write side is busy outside a reset. The flush proof with that exception
+took 174 s, and ``kg_async_fifo_flush_reach`` shows that the exception is taken. Without the
+condition on the write side the proof failed ``a_level_bound`` at step 32. The write clock stopped in
+the write side's own handshake, the read side took the old echo as its answer, and after the
+restart the write side left its handshake on the hole that the core reset had cut into the
+acknowledgment, wrote a word and cleared its pointer under the read side when the acknowledgment
+came back. With the earlier assertion, which counted write edges in every case,
+``afifo_stopped_clock`` passed its own checks in the simulator but failed ``a_rd_settle_writes``
+12,773 to 13,016 times in each of its four runs. With the exception it passes, and in a copy of the
+FIFO whose read side settles after 2 * ``RD_EDGES_MAX`` read edges, ``afifo_reset_skew`` fails
+``a_rd_settle_writes`` 138 times in survey on ``amber``. The cover points ``c_rd_settle_writes``
+and ``c_rd_settle_stopped`` count the settlings checked and the ones let through (131 to 143 and
+none in each Verilator run of ``afifo_reset_skew``, 1 and 64 in each of ``afifo_stopped_clock``).
 
 The acquisition control proof drives ``kg_acq_ctrl`` and ``kg_acq_snapshot`` together, with jobs,
 samples, hints, the array's handshakes and the engine's enable free, so the freeze and the capture
@@ -1537,10 +1575,12 @@ guarantees in simulation:
      - ``fe_reset_domains`` only
    * - ``kg_async_fifo`` (``_flush``)
      - Both resets are held until each side has seen a clock edge. Every write clock period after
-       the first holds at least two read clock edges
+       the first holds at least two read clock edges. The read side settles after four write edges
+       since its reset, or with none while the write side is idle or in reset
      - ``a_clock_ratio`` for the clock relation at the front end's counts, which are within the
-       proof's, in every write period that starts while the write side is busy. The power-up rule
-       is the integrator's and is not checked
+       proof's, in every write period that starts while the write side is busy, and
+       ``a_rd_settle_writes`` for the settling. The power-up rule is the integrator's and is not
+       checked
    * - ``kg_acq_ctrl``
      - A sample comes at most every other cycle. The array finishes only passes it has taken and
        holds at most three passes of a bank

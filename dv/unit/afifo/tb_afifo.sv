@@ -82,6 +82,8 @@ module tb_afifo;
   bit          clocks_started;
   real         write_phase;
   real         write_jitter;
+  bit          write_stopped;
+  real         write_restart;
 
   function automatic void check(input bit ok, input string what);
     if (ok) passed++;
@@ -117,6 +119,13 @@ module tb_afifo;
     next_edge = $realtime + write_phase * SAMPLE_PERIOD;
     forever begin
       #(next_edge + (rng.uniform() - 0.5) * 2.0 * write_jitter * CORE_PERIOD - $realtime);
+
+      // Hold the clock low while it is stopped, and restart it where it is released
+      if (write_stopped) begin
+        wait (!write_stopped);
+        next_edge = $realtime;
+        write_restart = $realtime;
+      end
       wr_clk = 1'b1;
       #(SAMPLE_PERIOD / 2.0);
       wr_clk = 1'b0;
@@ -231,9 +240,11 @@ module tb_afifo;
   end
 
   // Find the last flush that has started, and check the sample against it and the one before
+  // A write clock that was stopped through the flush starts the restart bound again at its first edge.
   function automatic void deliver(input longint sample);
     longint index;
     int     latest;
+    real    bound_start;
     index = sample;
     delivered++;
     if (index < 0 || index >= taken_time.size()) begin
@@ -255,9 +266,10 @@ module tb_afifo;
                       taken_time[index], $realtime, flushes[latest].what, flushes[latest].start));
       if (!flushes[latest].first_seen) begin
         flushes[latest].first_seen = 1'b1;
-        check(!flushes[latest].bounded || taken_time[index] <= flushes[latest].floor + RESTART_BOUND * SAMPLE_PERIOD,
+        bound_start = write_restart > flushes[latest].floor ? write_restart : flushes[latest].floor;
+        check(!flushes[latest].bounded || taken_time[index] <= bound_start + RESTART_BOUND * SAMPLE_PERIOD,
               $sformatf("first sample %0d after the %s taken %0.1f sample periods after it", index,
-                        flushes[latest].what, (taken_time[index] - flushes[latest].floor) / SAMPLE_PERIOD));
+                        flushes[latest].what, (taken_time[index] - bound_start) / SAMPLE_PERIOD));
         last_index = index;
         return;
       end
@@ -301,6 +313,8 @@ module tb_afifo;
   task automatic start();
     write_phase = rng.uniform();
     write_jitter = 0.0;
+    write_stopped = 1'b0;
+    write_restart = 0.0;
     gap_percent = 0.0;
     pop_rule = POP_DRAIN;
     spacing = CYCLES_PER_SAMPLE;
@@ -364,11 +378,12 @@ module tb_afifo;
   endtask
 
   `include "afifo_reset_skew.svh"
+  `include "afifo_stopped_clock.svh"
 
   // Stop when +test names no test of this testbench
   initial begin
     case (kg_tb_test_pkg::test_name())
-      "afifo_reset_skew":
+      "afifo_reset_skew", "afifo_stopped_clock":
       ;
       default: $fatal(1, "tb_afifo: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase

@@ -7,3 +7,7 @@ afifo_RANDOM_INIT := kg_async_fifo
 TESTS += afifo_reset_skew
 afifo_reset_skew_BENCH := afifo
 afifo_reset_skew_SEEDS := amber birch
+
+TESTS += afifo_stopped_clock
+afifo_stopped_clock_BENCH := afifo
+afifo_stopped_clock_SEEDS := amber birch
