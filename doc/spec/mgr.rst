@@ -125,7 +125,8 @@ per 384 cycles into its code fetch, and holds a channel's next command until the
 applied. The lane port is one queue in command order, so a command waits for the lane of every
 command ahead of it. The manager therefore books the port. It keeps ``port_free``, the sample from
 which every command sent so far has applied, and for each lane ``lane_free``, the sample from which
-that lane's code fetch can take another START. With e = n + PIPE, a command is booked as follows.
+that lane's code fetch can take another START. With e = n + PIPE, a command is booked as follows,
+where max gives the later sample.
 
 =========================  ===================================  ====================================
 command                    taken by the lane at sample a        apply sample and new bookings
@@ -150,9 +151,11 @@ A command is booked when it enters the pipeline, before its checks, so a refused
 delay later ones. A MOVE is booked only when move_sample lies in its window (64 <= move_sample - n <
 256), so a refused MOVE with a far sample cannot hold back the commands after it. Since every START is taken by sample a and applies FETCH samples later, and
 FETCH is above the lane's least lead, no START is ever late. The bound checker asserts this at the
-lane port (``a_start_on_time``: a START taken in sample n has ``apply_sample`` >= n + MINLEAD, and
-any other command has ``apply_sample`` > n). Booking only delays a START and never changes its
-phase, because the handoff is computed for the booked sample.
+lane port (``a_start_on_time``: a START taken in sample n has ``apply_sample`` at least MINLEAD
+samples after n, and any other command has ``apply_sample`` after n). Booking only delays a START and
+never changes its phase, because the handoff is computed for the booked sample. After a reset every
+booking holds n, and a booking that e has passed is moved up to e, the port's in every cycle and the
+lanes' one per cycle in turn, so that no booking grows old enough to look ahead of n again.
 
 The bound follows from the table. With nothing booked, a START entering at sample n applies at n +
 PIPE + FETCH, and k STARTs to one lane in a burst apply at most at n + PIPE + FETCH + (k - 1) x LOAD.
@@ -285,7 +288,7 @@ stores the event's ``epoch_sample`` (E, the last code epoch before the loss) and
 channel without the reacquire bit is released instead, as if the host had sent RELEASE, with an
 event ``RELEASED``. Loss events are stale, and dropped, when their generation differs from the
 channel's, when the channel is inactive, or when a decision changes the channel's generation in the
-same cycle. A channel counts as lost before a window when E is below the window's n0.
+same cycle. A channel counts as lost before a window when E lies before the window's n0.
 
 Channels that lose lock together share one capture. Every channel lost before the frozen window
 is searched narrowly on that window, and only a channel lost after it waits for the next capture.
@@ -313,7 +316,7 @@ condition, in order                                 outcome
 ==================================================  ===============================================
 reuse: the wait bit is clear, the frozen window     reuse job, ``new_snapshot`` = 0, code blocks
 is valid, its antenna is the channel's, it holds    predicted for n0(N)
-at least N snapshots and E < n0(N)
+at least N snapshots and E before n0(N)
 the capture is complete for the channel's antenna   new-snapshot job, code blocks predicted for
                                                     the take
 otherwise                                           no job, the channel goes back to pending with
@@ -380,8 +383,8 @@ Results and retries
 When the result comes back with the generation still current and the channel still searching, a
 pass restarts the channel through the handoff above. A fail retries while the channel has used
 fewer than ``reacq_cfg.retries`` retries since its loss: the retry count goes up by one, the
-channel goes back to pending, and its wait bit is set when the failed window's n0 is not below the
-reported n0(N), that is when the failed window is still the frozen one. The retry therefore
+channel goes back to pending, and its wait bit is set when the failed window's n0 does not lie
+before the reported n0(N), that is when the failed window is still the frozen one. The retry therefore
 searches a window that starts after the failed one's. A fail with every retry used releases the
 channel with an event ``RELEASED``, so with ``retries`` = 0 the first fail releases it. Every result
 goes to the event queue as a ``RESULT`` event. A result whose generation is not current, or whose
@@ -497,7 +500,7 @@ The move window is checked with no subtraction wider than a byte. Stage 0 regist
 the part of n above its low byte plus one. In the next cycle the low bytes of ``move_sample`` and n
 are subtracted, and the borrow picks which of the two high parts ``move_sample`` must equal. The
 move lies in its window when the high parts are equal and the low difference is at least 64. The
-port time is the larger of ``port_free`` and e, so ``move_sample`` is compared with each of them in
+port time is the later of ``port_free`` and e, so ``move_sample`` is compared with each of them in
 parallel. This gives the same result as the 48-bit subtraction for every input, the counter's wrap
 included, and the MOVE is decided in the same cycle as before. Stage 1 uses the window flag also to
 leave a MOVE outside its window unbooked (see Start scheduling).
@@ -589,6 +592,12 @@ test                    what it checks
                         result and a notch event reaching their holding registers in one cycle,
                         notch events at a full queue and the front end's drop pulses counted,
                         one ``notch_event`` pulse with each ``mgr_event`` pulse of a notch event
+``mgr_wrap_cmd``        from 2,000 samples before the wrap, a MOVE and a STOP whose samples lie
+                        past it, then STARTs and a STOP after it behind port and lane bookings
+                        made before it, each apply sample against the booking table
+``mgr_wrap_reacq``      the scenario of ``mgr_reacq_share`` with the window just before the wrap
+                        and a loss after it, a retry that reuses the next window at once, then
+                        with the window just after the wrap and the losses before it
 ======================  ======================================================================
 
 The manager's timing is given under Timing. The shared reacquisition window with its retries came

@@ -48,14 +48,21 @@ module kg_mgr_cmd_chk
       loop_data
   ));
 
+  // Measure the lead by the 48-bit difference, so the order holds across the wrap
+  sample_n_t lead;
+  sample_n_t start_margin;
+
+  assign lead = lane_apply_sample - sample_n;
+  assign start_margin = lead - SAMPLE_N_W'(MIN_START_LEAD);
+
   // No start is ever late, and no other command is taken after its apply sample
   a_start_on_time :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid && lane_ready && lane_payload.op == CMD_START |->
-      lane_apply_sample >= sample_n + SAMPLE_N_W'(MIN_START_LEAD));
+      !lead[SAMPLE_N_W-1] && !start_margin[SAMPLE_N_W-1]);
 
   a_cmd_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_valid && lane_ready |-> lane_apply_sample > sample_n);
+  assert property (@(posedge clk) disable iff (!rst_n) lane_valid && lane_ready |-> lead != '0 && !lead[SAMPLE_N_W-1]);
 
   // Credits keep every queue from filling
   a_credit_bound :

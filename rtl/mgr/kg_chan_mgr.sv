@@ -324,6 +324,11 @@ module kg_chan_mgr
 
   assign reacq_pick = reacq_slot && reacq_any && !predict_busy;
 
+  // Loss before the window, by the sign of the 48-bit difference
+  sample_n_t loss_to_window;
+
+  assign loss_to_window = loss_rdata.epoch_sample - frozen_n0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       predict_busy <= 1'b0;
@@ -357,7 +362,7 @@ module kg_chan_mgr
       predict_codes <= codes_rdata;
       predict_loss <= loss_rdata;
       predict_reuse <= !predict_wait && frozen_fits && (frozen_antenna == predict_antenna) &&
-          (loss_rdata.epoch_sample < frozen_n0);
+          loss_to_window[SAMPLE_N_W-1];
       predict_window <= frozen_last_n0;
       predict_base_high <= frozen_base[SAMPLE_N_W-1:SHIFT_SPLIT];
     end
@@ -504,9 +509,11 @@ module kg_chan_mgr
       };
 
   // A retry waits for a new capture while its failed window is still the frozen one
+  sample_n_t failed_to_window;
   logic retry_wait;
 
-  assign retry_wait = !frozen_fits || (handoff_cmd.ref_sample >= frozen_n0);
+  assign failed_to_window = handoff_cmd.ref_sample - frozen_n0;
+  assign retry_wait = !frozen_fits || !failed_to_window[SAMPLE_N_W-1];
 
   // Update channel state
   always_ff @(posedge clk) begin

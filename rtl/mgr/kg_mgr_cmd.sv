@@ -175,17 +175,37 @@ module kg_mgr_cmd
   sample_n_t s0_start_accept;
   sample_n_t s0_lead;
 
-  // Compare the three candidates side by side rather than in a chain
+  // Compare the three candidates side by side rather than in a chain. Each compare takes the sign
+  // of a 48-bit difference, so that a booking keeps its order across the counter's wrap.
   sample_n_t s0_lane_free;
+  sample_n_t s0_early_to_port;
+  sample_n_t s0_early_to_lane;
+  sample_n_t s0_port_to_lane;
   logic s0_port_late;
   logic s0_lane_late;
 
   assign s0_lane = lane_t'(s0_cmd.channel >> SLOT_W);
   assign s0_lane_free = lane_free[s0_lane];
-  assign s0_port_late = (sched_free > s0_earliest);
-  assign s0_lane_late = (s0_lane_free > s0_earliest) && (s0_lane_free > sched_free);
+  assign s0_early_to_port = s0_earliest - sched_free;
+  assign s0_early_to_lane = s0_earliest - s0_lane_free;
+  assign s0_port_to_lane = sched_free - s0_lane_free;
+  assign s0_port_late = s0_early_to_port[SAMPLE_N_W-1];
+  assign s0_lane_late = s0_early_to_lane[SAMPLE_N_W-1] && s0_port_to_lane[SAMPLE_N_W-1];
   assign s0_port = s0_port_late ? sched_free : s0_earliest;
   assign s0_start_accept = s0_lane_late ? s0_lane_free : s0_port;
+
+  // Refresh one lane booking per cycle in turn
+  lane_t refresh_lane;
+  sample_n_t refresh_early_to_lane;
+  logic refresh_lane_past;
+
+  assign refresh_early_to_lane = s0_earliest - lane_free[refresh_lane];
+  assign refresh_lane_past = !refresh_early_to_lane[SAMPLE_N_W-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) refresh_lane <= '0;
+    else refresh_lane <= refresh_lane + 1'b1;
+  end
 
   // Check the move window with no 48-bit subtraction, as its carry chain came close to the clock.
   // The borrow of the low byte picks the high part that move_sample must equal, n's own or the
@@ -201,8 +221,13 @@ module kg_mgr_cmd
   assign s0_move_high_want = s0_move_low[MOVE_AHEAD_W] ? s0_now_high_next : s0_now[SAMPLE_N_W-1:MOVE_AHEAD_W];
   assign s0_move_in_window = (s0_move_high == s0_move_high_want) &&
       (s0_move_low[MOVE_AHEAD_W-1:0] >= MOVE_AHEAD_W'(MOVE_MIN_AHEAD));
-  // Compare the move with both parts of the port, which is the larger of them
-  assign s0_move_after_port = (s0_cmd.move_sample > sched_free) && (s0_cmd.move_sample > s0_earliest);
+  // Compare the move with both parts of the port, which is the later of them
+  sample_n_t s0_port_to_move;
+  sample_n_t s0_early_to_move;
+
+  assign s0_port_to_move = sched_free - s0_cmd.move_sample;
+  assign s0_early_to_move = s0_earliest - s0_cmd.move_sample;
+  assign s0_move_after_port = s0_port_to_move[SAMPLE_N_W-1] && s0_early_to_move[SAMPLE_N_W-1];
 
   always_comb begin
     case (s0_cmd.op)
@@ -241,23 +266,32 @@ module kg_mgr_cmd
 
   // Every lane command is booked, accepted or not, so the bound only grows. A MOVE outside its
   // window is left unbooked, so that a far move_sample cannot hold the port.
+  sample_n_t s1_port_to_move;
+
+  assign s1_port_to_move = s1_cmd.move_sample - s1_port;
+
+  // The bookings start at n and follow e once it has passed them. A booking left alone for 2^47
+  // samples would otherwise look ahead of n again.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sched_free <= '0;
-      lane_free  <= '0;
-    end else if (s1_valid) begin
-      case (s1_cmd.op)
-        HOST_CMD_START: begin
-          sched_free <= s1_start_accept + SAMPLE_N_W'(FETCH_SAMPLES + 1);
-          lane_free[s1_lane] <= s1_start_accept + SAMPLE_N_W'(LOAD_SAMPLES);
-        end
-        HOST_CMD_STOP, HOST_CMD_RELEASE: sched_free <= s1_port + SAMPLE_N_W'(STOP_LEAD + 1);
-        HOST_CMD_MOVE: begin
-          if (s1_move_in_window && s1_cmd.move_sample >= s1_port)
-            sched_free <= s1_cmd.move_sample + 1'b1;
-        end
-        default: ;
-      endcase
+      sched_free <= slot.sample_n;
+      lane_free  <= {LANE_SPAN{slot.sample_n}};
+    end else begin
+      sched_free <= s0_port;
+      if (refresh_lane_past) lane_free[refresh_lane] <= s0_earliest;
+      if (s1_valid) begin
+        case (s1_cmd.op)
+          HOST_CMD_START: begin
+            sched_free <= s1_start_accept + SAMPLE_N_W'(FETCH_SAMPLES + 1);
+            lane_free[s1_lane] <= s1_start_accept + SAMPLE_N_W'(LOAD_SAMPLES);
+          end
+          HOST_CMD_STOP, HOST_CMD_RELEASE: sched_free <= s1_port + SAMPLE_N_W'(STOP_LEAD + 1);
+          HOST_CMD_MOVE: begin
+            if (s1_move_in_window && !s1_port_to_move[SAMPLE_N_W-1]) sched_free <= s1_cmd.move_sample + 1'b1;
+          end
+          default: ;
+        endcase
+      end
     end
   end
 
