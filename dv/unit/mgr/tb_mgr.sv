@@ -63,12 +63,14 @@ module tb_mgr;
   // Watchdog, longer for the tests that wait for captures of 10 ms snapshots
   initial begin
     repeat (3_000_000) @(posedge clk);
-    if (test_name() inside {"mgr_reacq_all", "mgr_reacq_capture", "mgr_reacq_share", "mgr_reacq_retry"})
+    if (test_name() inside {"mgr_reacq_all", "mgr_reacq_capture", "mgr_reacq_share", "mgr_reacq_retry",
+                            "mgr_wrap_reacq"})
       repeat (40_000_000) @(posedge clk);
     $fatal(1, "tb_mgr: watchdog expired at cycle %0d", cycle_count);
   end
 
   // Slot bus
+  sample_n_t start_n = 48'h0000_1234_5000;
   sample_n_t sample_now = 48'h0000_1234_5000;
   int slot_cycle = 0;
 
@@ -138,7 +140,7 @@ module tb_mgr;
 
   always @(posedge clk) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (lane_reg_busy[c] && sample_now > lane_reg_apply[c]) lane_reg_busy[c] <= 1'b0;
+      if (lane_reg_busy[c] && sample_after(sample_now, lane_reg_apply[c])) lane_reg_busy[c] <= 1'b0;
     end
     if (rst_n && lane_cmd.valid && lane_cmd.ready) begin
       int ch;
@@ -149,7 +151,7 @@ module tb_mgr;
         lane_reg_busy[ch]  <= 1'b1;
         lane_reg_apply[ch] <= lane_cmd.apply_sample;
       end
-      lead = longint'(lane_cmd.apply_sample - sample_now) * CYCLES_PER_SAMPLE - slot_cycle;
+      lead = sample_diff(lane_cmd.apply_sample, sample_now) * CYCLES_PER_SAMPLE - slot_cycle;
       if (lane_cmd.payload.op == CMD_START) begin
         lane_last_load[lane_cmd.lane] <= cycle_count;
         if (lead < START_LOAD_CYCLES) late_starts++;
@@ -205,7 +207,7 @@ module tb_mgr;
 
   function automatic int captured();
     longint held;
-    held = longint'(sample_now - cap_start) / SPAN;
+    held = sample_diff(sample_now, cap_start) / SPAN;
     return (held > ACQ_SNAPSHOTS_PER_BANK) ? ACQ_SNAPSHOTS_PER_BANK : int'(held);
   endfunction
 
@@ -801,6 +803,7 @@ module tb_mgr;
   int fails_left[NUM_CHANNELS];
   int answered = 0;
   int block_misses = 0;
+  int hold_channel = -1;
 
   task automatic answer_jobs(int count, int limit);
     int waited;
@@ -825,6 +828,17 @@ module tb_mgr;
         last = int'(job.last_block);
         covered = (first <= last) ? (block >= first && block <= last) : (block >= first || block <= last);
         if (!covered) block_misses++;
+
+        // Hold the result of one channel until a newer window is frozen, when a test asks for it
+        if (job.reacq && int'(job.channel) == hold_channel) begin
+          int held;
+          held = 0;
+          while (freeze_samples.size() < 2 && held < 4 * SPAN * CYCLES_PER_SAMPLE) begin
+            @(posedge clk);
+            held++;
+          end
+          hold_channel = -1;
+        end
         wait_cycles(500);
         if (fails_left[job.channel] > 0) begin
           fails_left[job.channel]--;
@@ -848,7 +862,7 @@ module tb_mgr;
     real rate;
     real phase;
     rate  = (real'(CODE_RATE_NOMINAL) + real'(floor_div(longint'(true_rate[channel]), 1540))) / TWO_32;
-    phase = real'(longint'(n - true_epoch[channel])) * rate;
+    phase = real'(sample_diff(n, true_epoch[channel])) * rate;
     phase = phase - real'(PRIMARY_LEN) * $floor(phase / real'(PRIMARY_LEN));
     return phase;
   endfunction
@@ -1042,9 +1056,11 @@ module tb_mgr;
     while (jobs_seen.size() < 3) @(posedge clk);
     full = (jobs_seen[2].first_block == 0) && (int'(jobs_seen[2].last_block) == ACQ_BLOCKS - 1);
     check(jobs_seen[2].reacq && jobs_seen[2].channel == 0, "reacquisition job for channel 0");
-    check(longint'(jobs_taken[2] - second_freeze) >= 2 * SPAN, $sformatf(
+    check(sample_diff(jobs_taken[2], second_freeze) >= 2 * SPAN, $sformatf(
           "reacquisition taken %0d samples after the freeze, before the capture of %0d was complete",
-          longint'(jobs_taken[2] - second_freeze),
+          sample_diff(
+              jobs_taken[2], second_freeze
+          ),
           2 * SPAN
           ));
     check(jobs_seen[2].new_snapshot && !full && !job_waited[2], $sformatf(
@@ -1160,7 +1176,9 @@ module tb_mgr;
         check(narrow_around(jobs_seen[k], centre), $sformatf(
               "channel %0d, age %0d: blocks %0d to %0d, expected three around %0d",
               c,
-              longint'(n0 - true_epoch[c]),
+              sample_diff(
+                  n0, true_epoch[c]
+              ),
               jobs_seen[k].first_block,
               jobs_seen[k].last_block,
               centre
@@ -1169,7 +1187,9 @@ module tb_mgr;
         check(is_full(jobs_seen[k]), $sformatf(
               "channel %0d, age %0d: blocks %0d to %0d, expected every block",
               c,
-              longint'(n0 - true_epoch[c]),
+              sample_diff(
+                  n0, true_epoch[c]
+              ),
               jobs_seen[k].first_block,
               jobs_seen[k].last_block
               ));
@@ -1184,9 +1204,11 @@ module tb_mgr;
             job_waited[k],
             freeze_samples.size()
             ));
-      check(longint'(jobs_taken[k] - freeze_samples[0]) >= SPAN, $sformatf(
+      check(sample_diff(jobs_taken[k], freeze_samples[0]) >= SPAN, $sformatf(
             "channel 3 searched %0d samples after the freeze, before the capture was complete",
-            longint'(jobs_taken[k] - freeze_samples[0])
+            sample_diff(
+                jobs_taken[k], freeze_samples[0]
+            )
             ));
       check(narrow_around(jobs_seen[k], expected_centre(3, job_window[k])), $sformatf(
             "channel 3: blocks %0d to %0d on the new window", jobs_seen[k].first_block, jobs_seen[k].last_block));
@@ -1262,7 +1284,7 @@ module tb_mgr;
       for (int nth = 0; job_of(c, nth) >= 0; nth++) begin
         k = job_of(c, nth);
         count++;
-        check(job_window[k] > previous, $sformatf(
+        check(sample_after(job_window[k], previous), $sformatf(
               "channel %0d search %0d on a window at %0d, not after the failed one at %0d",
               c,
               nth,
@@ -1322,7 +1344,10 @@ module tb_mgr;
     send_loss(3, generation[3], true_epoch[3], true_rate[3]);
     while (jobs_seen.size() == k) @(posedge clk);
     engine_ready <= 1'b0;
-    while (freeze_samples.size() == 0 || freeze_samples[freeze_samples.size()-1] < jobs_taken[k]) @(posedge clk);
+    while (freeze_samples.size() == 0 || sample_after(
+        jobs_taken[k], freeze_samples[freeze_samples.size()-1]
+    ))
+      @(posedge clk);
     send_cmd(blank_cmd(HOST_CMD_STOP, 3));
     host_start(3, 1'b1, generation[3], 0);
     first_seen = lane_seen.size();
@@ -1436,7 +1461,7 @@ module tb_mgr;
           check(moved, $sformatf("MOVE %0d ahead of n = %h is accepted at its sample", AHEADS[a], taken));
           accepted++;
           // Let the move apply, so the port is free for the next one
-          while (sample_now <= move_sample) @(posedge clk);
+          while (!sample_after(sample_now, move_sample)) @(posedge clk);
         end else begin
           check(lane_seen.size() == first_seen && error_events == first_errors + 1, $sformatf(
                 "MOVE %0d ahead of n = %h is refused", AHEADS[a], taken));
@@ -1776,6 +1801,316 @@ module tb_mgr;
     check(status.event_drop_count == '0, "events dropped");
   endtask
 
+  // Restart sample time at a chosen sample, with a reset of the manager and of the engine model
+  task automatic restart_time(sample_n_t start);
+    rst_n <= 1'b0;
+    @(negedge clk);
+    sample_now = start;
+    slot_cycle = 0;
+    cap_start = start - SAMPLE_N_W'(4 * SPAN);
+    cap_antenna = 0;
+    frozen_valid = 1'b0;
+    frozen_snapshots = 0;
+    do_reset();
+    clear_seen();
+    answered = 0;
+    $display("%s: sample time restarts at %h", name, sample_now);
+  endtask
+
+  // Wait until n reaches a sample
+  task automatic wait_sample(sample_n_t at);
+    while (sample_after(at, sample_now)) @(posedge clk);
+  endtask
+
+  // Lane port model from the booking table of Start scheduling
+  localparam int PIPE_SAMPLES = (BUILD_NAME == "survey") ? 5 : 3;
+  localparam int FETCH_SAMPLES = (BUILD_NAME == "survey") ? 23 : 13;
+  localparam int MOVE_MAX_AHEAD = 256;
+  localparam sample_n_t LAST_SAMPLE = '1;
+
+  sample_n_t model_port;
+  sample_n_t model_lane [NUM_LANES];
+
+  function automatic void model_clear(sample_n_t now);
+    model_port = now;
+    foreach (model_lane[l]) model_lane[l] = now;
+  endfunction
+
+  // Give the apply sample of a command and whether it is accepted, and book it
+  function automatic sample_n_t model_book(host_cmd_t cmd, sample_n_t taken, output bit accepted);
+    sample_n_t earliest;
+    sample_n_t start_at;
+    sample_n_t apply;
+    longint ahead;
+    bit in_window;
+    int lane;
+    earliest = taken + SAMPLE_N_W'(PIPE_SAMPLES);
+    start_at = sample_later(model_port, earliest);
+    lane = int'(cmd.channel) / CHANNELS_PER_LANE;
+    accepted = 1'b1;
+    apply = '0;
+    case (cmd.op)
+      HOST_CMD_START: begin
+        start_at = sample_later(model_lane[lane], start_at);
+        apply = start_at + SAMPLE_N_W'(FETCH_SAMPLES);
+        model_port = apply + 1'b1;
+        model_lane[lane] = start_at + SAMPLE_N_W'(LOAD_SAMPLES);
+      end
+      HOST_CMD_STOP, HOST_CMD_RELEASE: begin
+        apply = start_at + SAMPLE_N_W'(2);
+        model_port = apply + 1'b1;
+      end
+      HOST_CMD_MOVE: begin
+        apply = cmd.move_sample;
+        ahead = sample_diff(cmd.move_sample, taken);
+        in_window = (ahead >= MOVE_MIN_AHEAD) && (ahead < MOVE_MAX_AHEAD) && sample_after(cmd.move_sample, start_at);
+        accepted = (NUM_ANTENNAS > 1) && in_window;
+        if (in_window) model_port = apply + 1'b1;
+      end
+      default: ;
+    endcase
+    return apply;
+  endfunction
+
+  // Send a command once n has reached a sample, with its own samples taken from n, and give back n
+  task automatic send_at(inout host_cmd_t cmd, input sample_n_t at, input int move_ahead, output sample_n_t taken);
+    @(negedge clk);
+    while (!host_cmds.ready || sample_after(at, sample_now)) @(negedge clk);
+    taken = sample_now;
+    if (cmd.op == HOST_CMD_START) cmd.ref_sample = taken;
+    if (cmd.op == HOST_CMD_MOVE) cmd.move_sample = taken + SAMPLE_N_W'(move_ahead);
+    host_cmds.valid = 1'b1;
+    host_cmds.data  = cmd;
+    @(posedge clk);
+    host_cmds.valid <= 1'b0;
+  endtask
+
+  // Send one command at a sample and check it against the port model
+  task automatic wrap_step(host_cmd_t cmd, sample_n_t at, int move_ahead, string what);
+    sample_n_t taken;
+    sample_n_t expected;
+    bit accepted;
+    int first_seen;
+    int first_errors;
+    first_seen   = lane_seen.size();
+    first_errors = error_events;
+    send_at(cmd, at, move_ahead, taken);
+    expected = model_book(cmd, taken, accepted);
+    wait_idle();
+    if (!accepted) begin
+      check(lane_seen.size() == first_seen && error_events == first_errors + 1, $sformatf(
+            "%s at n = %h is not refused", what, taken));
+      $display("%s: %s at n = %h refused", name, what, taken);
+      return;
+    end
+    check(lane_seen.size() == first_seen + 1 && error_events == first_errors, $sformatf(
+          "%s at n = %h gave %0d lane commands and %0d refusals",
+          what,
+          taken,
+          lane_seen.size() - first_seen,
+          error_events - first_errors
+          ));
+    if (lane_seen.size() == first_seen + 1) begin
+      check(lane_seen[first_seen].apply == expected, $sformatf(
+            "%s at n = %h applies at %h (lead %0d), expected %h",
+            what,
+            taken,
+            lane_seen[first_seen].apply,
+            sample_diff(
+                lane_seen[first_seen].apply, taken
+            ),
+            expected
+            ));
+      $display("%s: %s at n = %h applies at %h", name, what, taken, lane_seen[first_seen].apply);
+    end
+  endtask
+
+  function automatic host_cmd_t wrap_start(int channel);
+    host_cmd_t cmd;
+    cmd = random_start(channel);
+    cmd.antenna = '0;
+    cmd.loop_cfg.reacquire = 1'b0;
+    cmd.loop_cfg.stream_mode = 1'b0;
+    return cmd;
+  endfunction
+
+  // Test: bookings, moves and stops on both sides of the wrap
+  task automatic test_wrap_cmd();
+    engine_ready <= 1'b0;
+    check(sample_diff(LAST_SAMPLE - 999, sample_now) > 500, $sformatf(
+          "sample time starts at %h, too close to the wrap or past it", sample_now));
+    $display("%s: a MOVE and a STOP whose samples lie past the wrap", name);
+    model_clear(sample_now);
+    wrap_step(wrap_start(0), sample_now, 0, "START of channel 0");
+    wrap_step(blank_cmd(HOST_CMD_MOVE, 0), LAST_SAMPLE - 99, 128, "MOVE of channel 0");
+    wrap_step(blank_cmd(HOST_CMD_STOP, 1), LAST_SAMPLE - 6, 0, "STOP of channel 1");
+
+    $display("%s: commands after the wrap behind bookings made before it", name);
+    restart_time(start_n);
+    model_clear(sample_now);
+    wrap_step(wrap_start(0), sample_now, 0, "START of channel 0");
+    wrap_step(blank_cmd(HOST_CMD_MOVE, 0), LAST_SAMPLE - 999, 128, "MOVE of channel 0");
+    wrap_step(wrap_start(9), LAST_SAMPLE - 299, 0, "START of channel 9");
+    wrap_step(wrap_start(1), 100, 0, "START of channel 1");
+    wrap_step(wrap_start(10), 200, 0, "START of channel 10");
+    wrap_step(blank_cmd(HOST_CMD_STOP, 1), 300, 0, "STOP of channel 1");
+    check(late_starts == 0, $sformatf("%0d late commands", late_starts));
+  endtask
+
+  // The scenario of mgr_reacq_share with the window at a chosen n0, and with a retry of channel 0
+  // whose failed result comes back after a newer window is frozen
+  task automatic wrap_share(sample_n_t window_n0, bit retry);
+    localparam longint AGE_LIMIT = longint'(1) << 24;
+    gen_t generation[4];
+    sample_n_t n0;
+    int first_seen;
+    int k;
+    int starts;
+    restart_time(LAST_SAMPLE - 19_999);
+    reacq_cfg <= '{
+        coarse_bins: 4'd1,
+        noncoh_count: 3'd1,
+        power_shift: 5'd2,
+        retries: retry ? 4'd1 : 4'd0,
+        t1: 16'h0300,
+        t2: 16'h0180
+    };
+    engine_ready <= 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      host_start(c, 1'b1, generation[c], 0);
+      true_rate[c]   = $signed(32'($urandom_range(600_000))) - 32'sd300_000;
+      answer_pass[c] = 1'b1;
+      fails_left[c]  = 0;
+    end
+    clear_seen();
+    first_seen = lane_seen.size();
+    wait_sample(window_n0 + SAMPLE_N_W'(SPAN));
+    freeze_with_host_job(n0);
+    $display("%s: window n0 %h, losses before it and one after it", name, n0);
+    true_epoch[0] = n0 - 5000;
+    true_epoch[1] = n0 - SAMPLE_N_W'(AGE_LIMIT - 1000);
+    true_epoch[2] = n0 - SAMPLE_N_W'(AGE_LIMIT + 1000);
+    true_epoch[3] = n0 + 6000;
+    if (retry) begin
+      fails_left[0] = 1;
+      hold_channel  = 0;
+    end
+    for (int c = 0; c < 4; c++) send_loss(c, generation[c], true_epoch[c], true_rate[c]);
+    engine_ready <= 1'b1;
+    answer_jobs(retry ? 6 : 5, 20_000_000);
+    wait_idle();
+    check(jobs_seen.size() == (retry ? 6 : 5), $sformatf("%0d searches, expected %0d", jobs_seen.size(), retry ? 6 : 5
+          ));
+
+    // Channels lost before the window reuse it
+    for (int c = 0; c < 3; c++) begin
+      k = job_of(c);
+      if (k < 0) begin
+        check(1'b0, $sformatf("no search for channel %0d", c));
+        continue;
+      end
+      check(!jobs_seen[k].new_snapshot && job_reused[k] && job_window[k] == n0, $sformatf(
+            "channel %0d lost at %h before the window: new snapshot %0d, reused %0d, n0 %h",
+            c,
+            true_epoch[c],
+            jobs_seen[k].new_snapshot,
+            job_reused[k],
+            job_window[k]
+            ));
+      if (c < 2)
+        check(narrow_around(jobs_seen[k], expected_centre(c, n0)), $sformatf(
+              "channel %0d, age %0d: blocks %0d to %0d, expected three around %0d",
+              c,
+              sample_diff(
+                  n0, true_epoch[c]
+              ),
+              jobs_seen[k].first_block,
+              jobs_seen[k].last_block,
+              expected_centre(
+                  c, n0
+              )
+              ));
+      else
+        check(is_full(jobs_seen[k]), $sformatf(
+              "channel %0d, age %0d: blocks %0d to %0d, expected every block",
+              c,
+              sample_diff(
+                  n0, true_epoch[c]
+              ),
+              jobs_seen[k].first_block,
+              jobs_seen[k].last_block
+              ));
+    end
+
+    // The channel lost after the window waits for the next capture
+    k = job_of(3);
+    if (k < 0) begin
+      check(1'b0, "no search for channel 3");
+    end else begin
+      check(jobs_seen[k].new_snapshot && !job_waited[k] && freeze_samples.size() == 2, $sformatf(
+            "channel 3 lost at %h after the window: new snapshot %0d, waited %0d, %0d freezes",
+            true_epoch[3],
+            jobs_seen[k].new_snapshot,
+            job_waited[k],
+            freeze_samples.size()
+            ));
+      check(sample_diff(jobs_taken[k], freeze_samples[0]) >= SPAN, $sformatf(
+            "channel 3 searched %0d samples after the freeze, before the capture was complete",
+            sample_diff(
+                jobs_taken[k], freeze_samples[0]
+            )
+            ));
+      check(narrow_around(jobs_seen[k], expected_centre(3, job_window[k])), $sformatf(
+            "channel 3: blocks %0d to %0d on the new window", jobs_seen[k].first_block, jobs_seen[k].last_block));
+    end
+
+    // The retry reuses the newer window at once
+    if (retry) begin
+      int failed;
+      failed = job_of(0);
+      k = job_of(0, 1);
+      if (k < 0 || job_of(3) < 0) begin
+        check(1'b0, "no retry of channel 0 and search of channel 3");
+      end else begin
+        $display("%s: channel 0 failed on the window at %h and retries on the window at %h", name, job_window[failed],
+                 job_window[k]);
+        check(!jobs_seen[k].new_snapshot && job_reused[k] && job_window[k] == job_window[job_of(3)] && sample_after(
+              job_window[k], job_window[failed]), $sformatf(
+              "channel 0 retry: new snapshot %0d, reused %0d, n0 %h, expected a reuse of %h",
+              jobs_seen[k].new_snapshot,
+              job_reused[k],
+              job_window[k],
+              job_window[job_of(
+                  3
+              )]
+              ));
+        check(narrow_around(jobs_seen[k], expected_centre(0, job_window[k])), $sformatf(
+              "channel 0 retry: blocks %0d to %0d", jobs_seen[k].first_block, jobs_seen[k].last_block));
+      end
+    end
+
+    // Every channel restarts once
+    for (int c = 0; c < 4; c++) begin
+      starts = 0;
+      for (int j = first_seen; j < lane_seen.size(); j++) begin
+        if (lane_seen[j].channel == c && lane_seen[j].payload.op == CMD_START) starts++;
+      end
+      check(starts == 1, $sformatf("channel %0d restarted %0d times", c, starts));
+    end
+    check(block_misses == 0, $sformatf("%0d searches missed the channel's code phase", block_misses));
+    check(reuse_misses == 0, $sformatf("%0d reuse jobs found no frozen window", reuse_misses));
+    check(status.reacq_pending == '0, $sformatf("bitmap %h left after the searches", status.reacq_pending));
+    check(late_starts == 0, $sformatf("%0d late starts", late_starts));
+  endtask
+
+  // Test: shared windows and retries across the wrap
+  task automatic test_wrap_reacq();
+    $display("%s: window before the wrap, a loss after it and a retry on the next window", name);
+    wrap_share(LAST_SAMPLE - 4999, 1'b1);
+    $display("%s: window after the wrap, losses before it", name);
+    wrap_share(SAMPLE_N_W'(3000), 1'b0);
+  endtask
+
   initial begin
     int unsigned seed;
     string seed_name;
@@ -1784,6 +2119,13 @@ module tb_mgr;
     seed = seed_hash(seed_name);
     void'($urandom(seed));
     $display("%s: build %s, seed %s (%0d)", name, BUILD_NAME, seed_name, seed);
+
+    // Start sample time where the test asks, such as just before the counter's wrap
+    if ($value$plusargs("start_n=%h", start_n)) begin
+      sample_now = start_n;
+      cap_start  = start_n - SAMPLE_N_W'(4 * SPAN);
+    end
+    $display("%s: sample time starts at %h", name, sample_now);
     host_cmds.valid = 1'b0;
     host_cmds.data = '0;
     host_jobs.valid = 1'b0;
@@ -1834,6 +2176,11 @@ module tb_mgr;
       "mgr_credit_full": test_credit_full();
       "mgr_notch_event": test_notch_event();
       "mgr_event_window": test_event_window();
+      "mgr_wrap_cmd": test_wrap_cmd();
+      "mgr_wrap_reacq": begin
+        model_waits = 1'b1;
+        test_wrap_reacq();
+      end
       default: check(1'b0, $sformatf("unknown test '%s'", name));
     endcase
     if (name == "mgr_result_handoff") check(status.event_drop_count == '0, "no event dropped");

@@ -31,6 +31,23 @@ package tb_mgr_pkg;
     return a - floor_div(a, b) * b;
   endfunction
 
+  // Difference of two sample numbers as a signed number, modulo 2^48
+  function automatic longint sample_diff(sample_n_t a, sample_n_t b);
+    sample_n_t d;
+    d = a - b;
+    return longint'({{(64 - SAMPLE_N_W) {d[SAMPLE_N_W-1]}}, d});
+  endfunction
+
+  // Sample a lies after b when a - b modulo 2^48 is from 1 to 2^47 - 1
+  function automatic bit sample_after(sample_n_t a, sample_n_t b);
+    return sample_diff(a, b) > 0;
+  endfunction
+
+  // The later of two sample numbers
+  function automatic sample_n_t sample_later(sample_n_t a, sample_n_t b);
+    return sample_after(a, b) ? a : b;
+  endfunction
+
   typedef struct {
     longint unsigned code_rate;
     longint unsigned chip;

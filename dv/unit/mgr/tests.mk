@@ -71,3 +71,13 @@ mgr_notch_event_SEEDS := amber
 TESTS += mgr_event_window
 mgr_event_window_BENCH := mgr
 mgr_event_window_SEEDS := amber birch
+
+# Sample time starts 2,000 samples before the counter's wrap
+TESTS += mgr_wrap_cmd
+mgr_wrap_cmd_BENCH := mgr
+mgr_wrap_cmd_SEEDS := amber
+mgr_wrap_cmd_FLAGS := +start_n=fffffffff830
+
+TESTS += mgr_wrap_reacq
+mgr_wrap_reacq_BENCH := mgr
+mgr_wrap_reacq_SEEDS := amber
