@@ -1093,9 +1093,10 @@ module tb_mgr;
     return (job.first_block == 0) && (int'(job.last_block) == ACQ_BLOCKS - 1);
   endfunction
 
+  // Find a channel's reacquisition job, passing over host jobs whose random channel field matches
   function automatic int job_of(int channel, int nth = 0);
     foreach (jobs_seen[k]) begin
-      if (int'(jobs_seen[k].channel) == channel) begin
+      if (jobs_seen[k].reacq && int'(jobs_seen[k].channel) == channel) begin
         if (nth == 0) return k;
         nth--;
       end
