@@ -58,7 +58,11 @@ module kg_meas_latch
 
   sample_n_t dividend;
   logic low_borrow;
-  logic high_borrow;
+  logic low_zero;
+  logic high_rest_zero;
+  logic difference_sign;
+  logic difference_half;
+  logic difference_zero;
   logic [PERIOD_W-1:0] remainder;
   logic [PERIOD_W:0] remainder_shifted;
   logic [PERIOD_W:0] remainder_trial;
@@ -69,6 +73,8 @@ module kg_meas_latch
   logic remainder_negate;
   logic [STEP_W-1:0] steps_left;
 
+  sample_n_t late_margin;
+  sample_n_t far_margin;
   logic epoch_late;
   logic epoch_far;
   logic arm_now;
@@ -105,9 +111,14 @@ module kg_meas_latch
     end
   end
 
-  // Decide per scheduled epoch
-  assign epoch_late = (next_epoch < arm_limit);
-  assign epoch_far = (window_limit < next_epoch);
+  // Decide per scheduled epoch modulo the sample count
+  assign late_margin = next_epoch - arm_limit;
+  assign far_margin = window_limit - next_epoch;
+  assign epoch_far = far_margin[SAMPLE_N_W-1];
+
+  // Let the window win where an epoch near half the count ahead is both far and late, so a start taken
+  // up as ahead waits instead of being counted missed
+  assign epoch_late = late_margin[SAMPLE_N_W-1] && !epoch_far;
 
   // Arm no further than the window ahead, because an armed epoch outlives a clear of enable
   assign arm_now = (sched_state == SCHED_RUN) && cfg.enable && (cap_state == CAP_IDLE) && !epoch_late && !epoch_far;
@@ -120,7 +131,15 @@ module kg_meas_latch
   assign remainder_shifted = {remainder, dividend[SAMPLE_N_W-1]};
   assign remainder_trial = remainder_shifted - {1'b0, period};
   assign remainder_negated = (remainder == '0) ? '0 : period - remainder;
-  assign no_alignment = high_borrow || (low_borrow && dividend[SAMPLE_N_W-1:HALF_N_W] == '0) || dividend == '0;
+
+  // Align only when the reference lies 1 to 2^47 samples after the start. The sign of the joined
+  // difference comes from the high half and the low borrow, because the high half is corrected a cycle later
+  assign low_zero = dividend[HALF_N_W-1:0] == '0;
+  assign high_rest_zero = dividend[SAMPLE_N_W-2:HALF_N_W] == '0;
+  assign difference_sign = dividend[SAMPLE_N_W-1] ^ (low_borrow && high_rest_zero);
+  assign difference_half = dividend[SAMPLE_N_W-1] && high_rest_zero && low_zero;
+  assign difference_zero = !dividend[SAMPLE_N_W-1] && high_rest_zero && low_zero;
+  assign no_alignment = difference_zero || (difference_sign && !difference_half);
 
   // Step the remainder on flags of its own, because the state decode's fan-out missed the clock in
   // front of the remainder's adder
@@ -155,7 +174,6 @@ module kg_meas_latch
       period <= '0;
       dividend <= '0;
       low_borrow <= 1'b0;
-      high_borrow <= 1'b0;
       steps_left <= '0;
     end else begin
       unique case (sched_state)
@@ -173,8 +191,8 @@ module kg_meas_latch
         SCHED_CHECK: begin
           {low_borrow, dividend[HALF_N_W-1:0]} <=
               {1'b0, reference_sample[HALF_N_W-1:0]} - {1'b0, next_epoch[HALF_N_W-1:0]};
-          {high_borrow, dividend[SAMPLE_N_W-1:HALF_N_W]} <=
-              {1'b0, reference_sample[SAMPLE_N_W-1:HALF_N_W]} - {1'b0, next_epoch[SAMPLE_N_W-1:HALF_N_W]};
+          dividend[SAMPLE_N_W-1:HALF_N_W] <=
+              reference_sample[SAMPLE_N_W-1:HALF_N_W] - next_epoch[SAMPLE_N_W-1:HALF_N_W];
           sched_state <= SCHED_BORROW;
         end
         SCHED_BORROW: begin
