@@ -26,12 +26,12 @@ module kg_meas_latch_chk #(
       epoch_sample
   )));
 
-  // Arm no further than the window ahead
-  logic [kg_pkg::SAMPLE_N_W:0] window_end;
-  assign window_end = {1'b0, now_sample} + (kg_pkg::SAMPLE_N_W + 1)'(ARM_WINDOW);
+  // Arm no further than the window ahead, modulo the sample count
+  logic [kg_pkg::SAMPLE_N_W-1:0] window_margin;
+  assign window_margin = now_sample + kg_pkg::SAMPLE_N_W'(ARM_WINDOW) - epoch_sample;
 
   a_arm_window :
-  assert property (@(posedge clk) disable iff (!rst_n) arm |-> {1'b0, epoch_sample} <= window_end);
+  assert property (@(posedge clk) disable iff (!rst_n) arm |-> !window_margin[kg_pkg::SAMPLE_N_W-1]);
 
   // Read only after the copy
   a_read_unarmed :
