@@ -14,12 +14,14 @@ module tb_meas;
 
   `include "meas_latch.svh"
   `include "meas_realign.svh"
+  `include "meas_wrap.svh"
 
   // Stop when +test names no test of this testbench
   initial begin
     case (kg_tb_test_pkg::test_name())
       "meas_latch": ;
       "meas_realign": ;
+      "meas_wrap": ;
       default:
       $fatal(1, "tb_meas: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase

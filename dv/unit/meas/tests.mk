@@ -14,3 +14,7 @@ meas_latch_SEEDS := amber birch
 TESTS += meas_realign
 meas_realign_BENCH := meas
 meas_realign_SEEDS := amber birch
+
+TESTS += meas_wrap
+meas_wrap_BENCH := meas
+meas_wrap_SEEDS := amber birch
