@@ -50,8 +50,11 @@ The schedule is taken up in the first cycle in which ``enable`` is seen set
 with a nonzero ``period`` and no epoch is armed or being read out, after
 ``enable`` has been clear (or after reset). At that moment the latch notes the
 current sample n\ :sub:`e` and looks for the first grid point at or after
-n\ :sub:`e` + 16. If ``start_sample`` is at or after that reference, the
-first epoch is ``start_sample``. If it is earlier (a start sample already in the past or too
+n\ :sub:`e` + 16. Sample numbers wrap at 2\ :sup:`48`, and the latch compares
+them modulo 2\ :sup:`48`. A ``start_sample`` less than 2\ :sup:`47` samples
+after the reference is at or after it, and any other is in the past. If
+``start_sample`` is at or after that reference, the first epoch is
+``start_sample``. If it is earlier (a start sample already in the past or too
 close), the first epoch is the smallest ``start_sample + k * period`` that is
 at or after n\ :sub:`e` + 16, so the grid is kept. The latch finds k with a
 shift-subtract remainder, which takes 53 cycles, well inside the 16 samples of
@@ -80,11 +83,13 @@ Capture handshake
 
 For each epoch E the latch raises ``capture.arm`` with ``capture.epoch_sample``
 = E. It arms E only while E is at least three and at most 16 samples after the
-current sample, where the current sample is updated in the cycle after each
+current sample n, where the current sample is updated in the cycle after each
 ``slot_start``. So the lanes see the arm during at least the whole slot of
 sample E − 1, and an epoch set far ahead waits unarmed until it comes within
-16 samples. ``arm`` and ``epoch_sample`` are then held steady until the lanes
-pulse ``capture.done``, and ``arm`` is low from the cycle after ``done``. The
+16 samples. Counted as d = (E − n) mod 2\ :sup:`48`, E is armed while
+3 ≤ d ≤ 16, waits while 16 < d ≤ 2\ :sup:`47` + 16 and is missed otherwise.
+``arm`` and ``epoch_sample`` are then held steady until the lanes pulse
+``capture.done``, and ``arm`` is low from the cycle after ``done``. The
 lanes must pulse ``done`` once, after every lane has copied the state of its
 eight channels in the slot of sample E (14 cycles after that ``slot_start``).
 
