@@ -316,6 +316,10 @@ Tests
      - A schedule cleared and set again with a far first epoch, between epochs and while an epoch is
        armed, with new starts ahead, close and in the past. No epoch is armed more than 16 samples
        ahead, the new grid is exact and no epoch is missed
+   * - ``meas_wrap``
+     - Schedules across the wrap of the sample count with epochs on the last sample and on sample
+       zero, a start after the wrap taken up before it, a start 2\ :sup:`47` + 1000 samples ahead and
+       a past start before the wrap, every epoch on the grid and none missed
    * - ``dma_rings``
      - Entry layout, 4 KB boundaries, write index only after every earlier response, error halt, drops
        and sequence gaps, arbitration
@@ -546,6 +550,8 @@ Invariants and corner cases
      - ``afifo_reset_skew``, ``kg_async_fifo_flush``
    * - A measurement schedule cleared with an epoch armed or far ahead, and set again
      - ``meas_realign``, ``top_meas_realign``
+   * - A measurement schedule across the wrap of the sample count
+     - ``meas_wrap``
    * - A push into a full job queue
      - ``mgr_job_refuse``, ``top_job_queue``
    * - A code epoch on the measurement sample
