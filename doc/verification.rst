@@ -1030,10 +1030,6 @@ The rows that needed new checks, and the rows that are not killed, are these:
    * - Row
      - Test
      - What catches it, or why it stands
-   * - M02
-     - ``meas_latch``
-     - A skipped epoch must have been less than three samples ahead when the latch became free, and
-       grids with periods of two and three samples land epochs exactly three samples ahead
    * - M05
      - ``dma_raw``
      - The search for a decimated sample is bounded, so the fault fails checks and then the cycle
@@ -1077,7 +1073,9 @@ The rows that needed new checks, and the rows that are not killed, are these:
 Row M16 left the table because the reworked channel manager no longer has its line, and row M42
 because the reset-clean FIFO handshake no longer has its line. Rows M31 to M36
 were drawn for the acquisition engine and the secondary-code synchronizer, and rows M37 to M40 for the
-timing unit, the dump records and the run-time blanking threshold. The runner counts a mutant as
+timing unit, the dump records and the run-time blanking threshold. Row M02 left the table when the
+measurement latch's late test became a modular compare, and rows M61 and M62 were drawn over the latch
+in its place. The runner counts a mutant as
 killed when a run prints an error line or a closing count with a failure, or when the watchdog fires.
 
 Formal proofs
