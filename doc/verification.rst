@@ -326,6 +326,10 @@ Tests
      - A schedule cleared and set again with a far first epoch, between epochs and while an epoch is
        armed, with new starts ahead, close and in the past. No epoch is armed more than 16 samples
        ahead, the new grid is exact and no epoch is missed
+   * - ``meas_wrap``
+     - Schedules across the wrap of the sample count with epochs on the last sample and on sample
+       zero, a start after the wrap taken up before it, a start 2\ :sup:`47` + 1000 samples ahead and
+       a past start before the wrap, every epoch on the grid and none missed
    * - ``dma_rings``
      - Entry layout, 4 KB boundaries, write index only after every earlier response, error halt, drops
        and sequence gaps, arbitration
@@ -562,6 +566,8 @@ Invariants and corner cases
      - ``afifo_stopped_clock``, ``kg_async_fifo_flush``
    * - A measurement schedule cleared with an epoch armed or far ahead, and set again
      - ``meas_realign``, ``top_meas_realign``
+   * - A measurement schedule across the wrap of the sample count
+     - ``meas_wrap``
    * - A push into a full job queue
      - ``mgr_job_refuse``, ``top_job_queue``
    * - A code epoch on the measurement sample
@@ -1040,10 +1046,6 @@ The rows that needed new checks, and the rows that are not killed, are these:
    * - Row
      - Test
      - What catches it, or why it stands
-   * - M02
-     - ``meas_latch``
-     - A skipped epoch must have been less than three samples ahead when the latch became free, and
-       grids with periods of two and three samples land epochs exactly three samples ahead
    * - M18
      - ``regfile_race``
      - Back-to-back write data, each address following its data by zero to four cycles while
@@ -1084,7 +1086,9 @@ Row M16 left the table because the reworked channel manager no longer has its li
 because the reset-clean FIFO handshake no longer has its line, and row M05 because the raw capture's
 start test became a compare modulo the sample counter. Rows M31 to M36
 were drawn for the acquisition engine and the secondary-code synchronizer, and rows M37 to M40 for the
-timing unit, the dump records and the run-time blanking threshold. The runner counts a mutant as
+timing unit, the dump records and the run-time blanking threshold. Row M02 left the table when the
+measurement latch's late test became a modular compare, and rows M61 and M62 were drawn over the latch
+in its place. The runner counts a mutant as
 killed when a run prints an error line or a closing count with a failure, or when the watchdog fires.
 
 Formal proofs
