@@ -339,8 +339,9 @@ Tests
        writes nothing
    * - ``dma_raw_wrap``
      - Captures armed before the wrap of the sample counter for a start after it, blocks that run
-       across the wrap with every sample in order, and a start just before the wrap armed after it,
-       for both sources
+       across the wrap with every sample in order, a start just before the wrap armed after it, and
+       starts exactly 2\ :sup:`47` samples ahead of the next sample (taken at once) and
+       2\ :sup:`47` − 1 ahead (waits), for both sources
    * - ``dma_reset``
      - Core reset in mid-burst with the memory reset with it, a write in the first cycle after reset
    * - ``dma_ring_full``

@@ -349,10 +349,12 @@ running. It then latches ``antenna``, ``source``, ``start_sample``,
 ``length_blocks`` and ``continuous``, sets ``busy`` and clears
 ``blocks_done``. The lite build has one antenna and always captures antenna 0.
 
-The first sample captured is the first valid sample of the chosen source whose
-sample number is at or after ``start_sample``. A start sample already in the
-past therefore starts with the next sample. From then on every valid sample of
-the source is packed, in order, from the low bits of payload byte 0 upward.
+The first sample captured is the first valid sample of the chosen source that
+``start_sample`` does not lie after. Sample numbers are compared modulo
+2\ :sup:`48`, so a start sample 2\ :sup:`47` or more samples ahead is in the
+past and the capture starts with the next sample. From then on every valid
+sample of the source is packed, in order, from the low bits of payload byte 0
+upward.
 
 .. list-table::
    :header-rows: 1

@@ -41,6 +41,7 @@ module kg_raw_capture
   raw_sample_t fifo_sample;
   logic [DECIM_W-1:0] decim_sample;
   sample_n_t start_lead;
+  logic start_reached;
   logic take;
   logic last_of_block;
   logic [INDEX_W-1:0] index;
@@ -72,10 +73,11 @@ module kg_raw_capture
     end
   end
 
-  // Gate the samples of the capture. A sample is at or after the start when it lies less than 2^47
-  // samples past it, modulo the counter
+  // Gate the samples of the capture. Take a sample unless the start lies 1 to 2^47 - 1 samples after
+  // it, modulo the counter, so a start exactly 2^47 ahead counts as past, as in the other units
   assign start_lead = sample_n - start_sample;
-  assign take = sample_valid && ((state == RAW_RUN) || (state == RAW_WAIT && !start_lead[SAMPLE_N_W-1])) && cfg.arm;
+  assign start_reached = !start_lead[SAMPLE_N_W-1] || (start_lead[SAMPLE_N_W-2:0] == '0);
+  assign take = sample_valid && ((state == RAW_RUN) || (state == RAW_WAIT && start_reached)) && cfg.arm;
   assign last_of_block = (source == RAW_SOURCE_DECIM) ? (index == INDEX_W'(DECIM_PER_BLOCK - 1)) :
       (index == INDEX_W'(FIFO_PER_BLOCK - 1));
 

@@ -9,6 +9,7 @@ if (1) begin : dma_raw
   localparam int RAW_SIZE = 8;
   localparam int DECIM_W = 4;
   localparam longint WRAP = 64'h1_0000_0000_0000;
+  localparam longint HALF_RANGE = 64'h8000_0000_0000;
 
   string seed_name;
   int unsigned seed;
@@ -312,6 +313,64 @@ if (1) begin : dma_raw
     disarm();
   endtask
 
+  // A sample is taken once the start does not lie after it, so a start half the count ahead is past
+  function automatic bit start_reached(longint n, longint start);
+    return wrapped(n - start) <= HALF_RANGE;
+  endfunction
+
+  // Next sample the source will send
+  function automatic longint next_sample(raw_source_e source);
+    if (source == RAW_SOURCE_FIFO) return wrapped(longint'(h.sample_now) + 1);
+    return wrapped(longint'(h.sample_now) + DECIMATION - h.decim_phase);
+  endfunction
+
+  // Arm with sample time held, so the first sample the capture sees is known, and compare with the model
+  task automatic start_ahead(raw_source_e source, int antenna, longint ahead);
+    longint next;
+    longint start;
+    longint first;
+    bit found;
+    int window;
+    entry_t block;
+    int captured_antenna;
+    string name;
+    name = $sformatf("start %0h ahead %s", ahead, source.name());
+    captured_antenna = (NUM_ANTENNAS > 1) ? antenna : 0;
+    window = per_block(source) + 2;
+
+    // Hold sample time and arm
+    h.samples_on = 1'b0;
+    repeat (2 * CYCLES_PER_SAMPLE) @(posedge h.clk);
+    next = next_sample(source);
+    start = wrapped(next + ahead);
+    arm(source, antenna, start, 1, 1'b0);
+    repeat (3) @(posedge h.clk);
+    h.check(h.raw_status.busy, $sformatf("%s: busy not set", name));
+
+    // Find the first sample the model takes
+    found = 1'b0;
+    for (int k = 0; k < window && !found; k++) begin
+      first = wrapped(next + longint'(k) * step_of(source));
+      found = start_reached(first, start);
+    end
+    $display("dma_raw_wrap: %s, start %0h, next sample %0h, %s", name, start, next,
+             found ? $sformatf("first %0h", first) : "waits");
+    h.samples_on = 1'b1;
+
+    if (found) begin
+      take_block(block);
+      check_block(block, first, per_block(source), source, captured_antenna, name);
+      repeat (20) @(posedge h.clk);
+      h.check(!h.raw_status.busy, $sformatf("%s: busy after the block", name));
+    end else begin
+      repeat ((window + 1) * step_of(source) * CYCLES_PER_SAMPLE) @(posedge h.clk);
+      h.check(h.raw_status.busy && h.raw_status.blocks_done == 0 &&
+                  int'(h.ring_status[RING_RAW].write_index) == read_index, $sformatf(
+              "%s: capture started before its start sample", name));
+    end
+    disarm();
+  endtask
+
   initial if (selected_wrap) begin
     int blocks;
     if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "amber";
@@ -345,6 +404,12 @@ if (1) begin : dma_raw
     // A start just before the wrap is past once the counter has wrapped
     past_start(RAW_SOURCE_DECIM, 1, WRAP - 20, 1);
     past_start(RAW_SOURCE_FIFO, 0, WRAP - 20, 1);
+
+    // A start half the count ahead is past, and one a sample nearer waits
+    start_ahead(RAW_SOURCE_FIFO, 0, HALF_RANGE);
+    start_ahead(RAW_SOURCE_FIFO, 1, HALF_RANGE - 1);
+    start_ahead(RAW_SOURCE_DECIM, 1, HALF_RANGE);
+    start_ahead(RAW_SOURCE_DECIM, 0, HALF_RANGE - 1);
 
     h.check(h.ring_status[RING_RAW].drop_count == 0, "raw ring dropped blocks");
     h.check(h.mem.errors == 0, "memory model protocol errors");
