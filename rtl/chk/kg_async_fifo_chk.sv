@@ -184,8 +184,11 @@ module kg_async_fifo_chk #(
 
   int unsigned wr_ticks;
   int unsigned rd_reset_ticks;
-  logic        wr_reset_edge;
   logic        wr_stopped_quiet;
+
+  // Start the write side as in reset, as the flush proof does, so the stopped case is not X in
+  // four-state runs until the first write edge
+  logic        wr_reset_edge = 1'b1;
 
   always_ff @(posedge wr_clk) begin
     wr_ticks      <= wr_ticks + 1;
