@@ -329,7 +329,10 @@ Tests
    * - ``meas_wrap``
      - Schedules across the wrap of the sample count with epochs on the last sample and on sample
        zero, a start after the wrap taken up before it, a start 2\ :sup:`47` + 1000 samples ahead and
-       a past start before the wrap, every epoch on the grid and none missed
+       a past start before the wrap, every epoch on the grid and none missed. Starts 2\ :sup:`47` − 1,
+       2\ :sup:`47` and 2\ :sup:`47` + 1 samples after the reference, of which only the first waits,
+       and the count stepped back under that epoch to 2\ :sup:`47` + 16 samples (waits) and
+       2\ :sup:`47` + 17 (missed)
    * - ``dma_rings``
      - Entry layout, 4 KB boundaries, write index only after every earlier response, error halt, drops
        and sequence gaps, arbitration

@@ -213,6 +213,23 @@ if (1) begin : meas_wrap
     return start + sample_n_t'(steps * period);
   endfunction
 
+  // What the latch does with an epoch d = epoch - current samples ahead, counted modulo the count
+  typedef enum {
+    EPOCH_ARM,
+    EPOCH_WAIT,
+    EPOCH_MISS
+  } epoch_action_e;
+
+  function automatic epoch_action_e epoch_action(sample_n_t epoch, sample_n_t current);
+    sample_n_t distance;
+    distance = epoch - current;
+    if (distance >= sample_n_t'(ARM_LEAD) && distance <= sample_n_t'(ARM_WINDOW)) return EPOCH_ARM;
+    if (distance > sample_n_t'(ARM_WINDOW) && distance <= HALF_RANGE + sample_n_t'(ARM_WINDOW)) return EPOCH_WAIT;
+    return EPOCH_MISS;
+  endfunction
+
+  sample_n_t taken_up_at;
+
   // Set the schedule in the middle of a slot so the enable sample is unambiguous
   task automatic enable_at(sample_n_t start, int period, output sample_n_t enable_sample);
     while (slot_phase != 3) @(posedge clk);
@@ -221,6 +238,7 @@ if (1) begin : meas_wrap
     cfg.enable <= 1'b1;
     @(posedge clk);
     enable_sample = now_sample;
+    taken_up_at = enable_sample;
   endtask
 
   // Move the sample count while the latch is idle and its schedule is off
@@ -301,6 +319,59 @@ if (1) begin : meas_wrap
                                                            PERIODS_AFTER_WRAP));
   endtask
 
+  // Take up a start an exact distance after the reference, which is the enable sample plus the lead
+  task automatic start_after_reference(string name, sample_n_t after, int period, output sample_n_t start,
+                                       output sample_n_t first);
+    sample_n_t reference;
+    while (slot_phase != 3) @(posedge clk);
+    reference = now_sample + sample_n_t'(FIRST_LEAD);
+    start = reference + after;
+    if (first_epoch(now_sample, start, period) == start) begin
+      waiting_start(name, start, period);
+      first = start;
+    end else begin
+      run_grid(name, start, period, GRID_EPOCHS, first);
+    end
+    check(taken_up_at + sample_n_t'(FIRST_LEAD) == reference, $sformatf(
+          "%s: taken up at %0h, not at %0h", name, taken_up_at, reference - sample_n_t'(FIRST_LEAD)));
+  endtask
+
+  // Take up a start that the model puts far ahead, and check that nothing is armed or missed
+  task automatic waiting_start(string name, sample_n_t start, int period);
+    sample_n_t enable_sample;
+    int base_missed;
+    base_missed = int'(status.missed_count);
+    armed_epochs.delete();
+    enable_at(start, period, enable_sample);
+    $display("meas_wrap: %s, start %0h, period %0d, enabled at %0h, waits %0h samples", name, start, period,
+             enable_sample, start - enable_sample);
+    check(epoch_action(start, enable_sample) == EPOCH_WAIT, $sformatf("%s: model does not wait", name));
+    repeat (4 * ARM_WINDOW * CYCLES_PER_SAMPLE) @(posedge clk);
+    check(armed_epochs.size() == 0 && int'(status.missed_count) == base_missed, $sformatf(
+          "%s: %0d epochs armed, missed_count %0d, was %0d", name, armed_epochs.size(), int'(status.missed_count),
+          base_missed));
+  endtask
+
+  // Move the count back so the waiting epoch lies a distance ahead of the next slot, and compare the
+  // latch with the model. The count steps back here only to reach distances past half the count
+  task automatic epoch_at_distance(string name, sample_n_t epoch, sample_n_t distance);
+    int base_missed;
+    epoch_action_e want;
+    want = epoch_action(epoch, epoch - distance);
+    base_missed = int'(status.missed_count);
+    while (slot_phase != 3) @(posedge clk);
+    now_sample = epoch - distance - 1'b1;
+    repeat (2 * CYCLES_PER_SAMPLE) @(posedge clk);
+    $display("meas_wrap: %s, epoch %0h at distance %0h from sample %0h, model %s, missed_count %0d, was %0d", name,
+             epoch, distance, epoch - distance, want.name(), int'(status.missed_count), base_missed);
+    check(armed_epochs.size() == 0, $sformatf("%s: %0d epochs armed", name, armed_epochs.size()));
+    if (want == EPOCH_MISS) begin
+      check(int'(status.missed_count) > base_missed, $sformatf("%s: epoch %0h not counted missed", name, epoch));
+    end else begin
+      check(int'(status.missed_count) == base_missed, $sformatf("%s: epoch %0h counted missed", name, epoch));
+    end
+  endtask
+
   string seed_name;
   int unsigned seed;
 
@@ -363,6 +434,29 @@ if (1) begin : meas_wrap
     run_grid("past start before the wrap", start, period, GRID_EPOCHS, first);
     check(first != start && first < HALF_RANGE, $sformatf("past start before the wrap: model put the first epoch at %0h",
                                                            first));
+
+    // Take up starts at half the count after the reference and a sample either side
+    jump_to({16'($urandom_range(16'hFFFF, 16'h0001)), 32'($urandom())});
+    period = $urandom_range(100, 12);
+    start_after_reference("start half the count less one after the reference", HALF_RANGE - 1'b1, period, start,
+                          first);
+    check(first == start, $sformatf("start half the count less one: model moved the start %0h", start));
+
+    // Step the count back under the waiting epoch to the last distance that waits, then one more
+    epoch_at_distance("epoch half the count and 16 ahead", start, HALF_RANGE + sample_n_t'(ARM_WINDOW));
+    epoch_at_distance("epoch half the count and 17 ahead", start, HALF_RANGE + sample_n_t'(ARM_WINDOW + 1));
+    disable_and_settle("epoch half the count and 17 ahead");
+
+    jump_to({16'($urandom_range(16'hFFFF, 16'h0001)), 32'($urandom())});
+    period = $urandom_range(100, 12);
+    start_after_reference("start half the count after the reference", HALF_RANGE, period, start, first);
+    check(first != start, $sformatf("start half the count: model kept the start %0h", start));
+
+    jump_to({16'($urandom_range(16'hFFFF, 16'h0001)), 32'($urandom())});
+    period = $urandom_range(100, 12);
+    start_after_reference("start half the count and one after the reference", HALF_RANGE + 1'b1, period, start,
+                          first);
+    check(first != start, $sformatf("start half the count and one: model kept the start %0h", start));
 
     $display("meas_wrap: %0d passed, %0d failed", checks - errors, errors);
     $finish;
