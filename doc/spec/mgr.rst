@@ -154,7 +154,8 @@ FETCH is above the lane's least lead, no START is ever late. The bound checker a
 lane port (``a_start_on_time``: a START taken in sample n has ``apply_sample`` at least MINLEAD
 samples after n, and any other command has ``apply_sample`` after n). Booking only delays a START and
 never changes its phase, because the handoff is computed for the booked sample. After a reset every
-booking holds n, and a booking that e has passed is moved up to e, the port's in every cycle and the
+booking holds n of the first cycle after it, which is the cleared count when the front end is reset
+with the core, and a booking that e has passed is moved up to e, the port's in every cycle and the
 lanes' one per cycle in turn, so that no booking grows old enough to look ahead of n again.
 
 The bound follows from the table. With nothing booked, a START entering at sample n applies at n +
@@ -585,6 +586,9 @@ test                    what it checks
 ``mgr_reset``           reset with commands, jobs and a reacquisition in flight, ports low in
                         reset and in the first cycle after it, a command and a push held over
                         that cycle
+``mgr_reset_short``     a one-cycle reset in mid-traffic at a large n that clears n with it, then
+                        a START, a STOP and a MOVE in the first cycles after it, each apply
+                        sample against the booking table from the new n
 ``mgr_credit_full``     eight host STARTs to the channels of one lane, four commands in flight
                         and the host port held low until the lane takes the next START, then
                         every START in order, LOAD samples apart

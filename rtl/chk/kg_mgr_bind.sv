@@ -60,7 +60,9 @@ bind kg_mgr_cmd kg_mgr_cmd_chk #(
     .lane_push_ready  (lane_push_ready),
     .loop_push        (loop_push),
     .loop_push_ready  (loop_push_ready),
-    .sample_n         (slot.sample_n)
+    .sample_n         (slot.sample_n),
+    .booking_load     (booking_load),
+    .booking_busy     (s0_valid || s1_valid)
 );
 
 bind kg_timing kg_mgr_timing_chk u_timing_chk (

@@ -26,7 +26,9 @@ module kg_mgr_cmd_chk
     input logic                    lane_push_ready,
     input logic                    loop_push,
     input logic                    loop_push_ready,
-    input sample_n_t               sample_n
+    input sample_n_t               sample_n,
+    input logic                    booking_load,
+    input logic                    booking_busy
 );
 
   // Least lead of a START over the sample in which the lane takes it
@@ -79,6 +81,10 @@ module kg_mgr_cmd_chk
 
   a_loop_room :
   assert property (@(posedge clk) disable iff (!rst_n) loop_push |-> loop_push_ready);
+
+  // Load the bookings with no command in stages 0 and 1
+  a_booking_load_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) booking_load |-> !booking_busy);
 
   // Every start carries sub-dumps
   a_start_sub_dump :

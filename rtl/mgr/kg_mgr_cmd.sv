@@ -270,10 +270,22 @@ module kg_mgr_cmd
 
   assign s1_port_to_move = s1_cmd.move_sample - s1_port;
 
+  // Load the bookings from n in the first cycle after reset, with no refresh. The front end clears
+  // n at the reset edge, and stage 0 still holds e from before it then.
+  logic booking_load;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) booking_load <= 1'b1;
+    else booking_load <= 1'b0;
+  end
+
   // The bookings start at n and follow e once it has passed them. A booking left alone for 2^47
   // samples would otherwise look ahead of n again.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      sched_free <= '0;
+      lane_free  <= '0;
+    end else if (booking_load) begin
       sched_free <= slot.sample_n;
       lane_free  <= {LANE_SPAN{slot.sample_n}};
     end else begin
