@@ -80,9 +80,15 @@ module tb_mgr;
   assign slot.sample = '0;
   assign slot.notch_flag = '0;
 
+  // Clear n with the core reset, as the front end does, in the tests that set this
+  bit slot_clear_in_reset = 1'b0;
+
   always @(posedge clk) begin
     cycle_count <= cycle_count + 1;
-    if (slot_cycle == CYCLES_PER_SAMPLE - 1) begin
+    if (slot_clear_in_reset && !rst_n) begin
+      slot_cycle <= 0;
+      sample_now <= '0;
+    end else if (slot_cycle == CYCLES_PER_SAMPLE - 1) begin
       slot_cycle <= 0;
       sample_now <= sample_now + 1'b1;
     end else begin
@@ -1935,6 +1941,95 @@ module tb_mgr;
     return cmd;
   endfunction
 
+  // Send a command as soon as the port takes it, with its own samples taken from n, and give back n
+  task automatic send_now(inout host_cmd_t cmd, input int move_ahead, output sample_n_t taken);
+    send_at(cmd, sample_now, move_ahead, taken);
+  endtask
+
+  function automatic lane_cmd_e lane_op(host_cmd_e op);
+    case (op)
+      HOST_CMD_START: return CMD_START;
+      HOST_CMD_MOVE: return CMD_MOVE;
+      default: return CMD_STOP;
+    endcase
+  endfunction
+
+  // Test: a one-cycle reset in mid-traffic that clears n, then commands booked from the new n
+  task automatic test_reset_short();
+    gen_t generation;
+    host_cmd_t cmd[3];
+    sample_n_t taken[3];
+    sample_n_t expected[3];
+    bit accepted[3];
+    string what[3];
+    int first_errors;
+    int lane_count;
+    engine_ready <= 1'b0;
+    slot_clear_in_reset = 1'b1;
+    $display("%s: traffic at n = %h", name, sample_now);
+    host_start(4, 1'b0, generation, 0);
+    host_start(9, 1'b0, generation, 0);
+    cmd[0] = wrap_start(12);
+    send_now(cmd[0], 0, taken[0]);
+    cmd[1] = blank_cmd(HOST_CMD_STOP, 9);
+    send_now(cmd[1], 0, taken[1]);
+    wait_cycles(2);
+
+    // Hold the reset for exactly one edge
+    $display("%s: one-cycle reset at n = %h with commands in flight", name, sample_now);
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    foreach (lane_reg_busy[c]) lane_reg_busy[c] = 1'b0;
+    foreach (lane_last_load[l]) lane_last_load[l] = -1000;
+    cap_start = sample_now - SAMPLE_N_W'(4 * SPAN);
+    frozen_valid = 1'b0;
+    frozen_snapshots = 0;
+    clear_seen();
+    check(sample_now == '0, $sformatf("n is %h after the reset, expected it cleared", sample_now));
+    model_clear(sample_now);
+
+    // Send a START, a STOP and a MOVE back to back
+    cmd[0] = wrap_start(4);
+    what[0] = "START of channel 4";
+    cmd[1] = blank_cmd(HOST_CMD_STOP, 9);
+    what[1] = "STOP of channel 9";
+    cmd[2] = blank_cmd(HOST_CMD_MOVE, 4);
+    what[2] = "MOVE of channel 4";
+    first_errors = error_events;
+    for (int k = 0; k < 3; k++) begin
+      send_now(cmd[k], 128, taken[k]);
+      expected[k] = model_book(cmd[k], taken[k], accepted[k]);
+    end
+    wait_idle();
+
+    // Check each apply sample against the booking model
+    lane_count = 0;
+    for (int k = 0; k < 3; k++) begin
+      int found;
+      if (!accepted[k]) begin
+        $display("%s: %s at n = %h refused", name, what[k], taken[k]);
+        continue;
+      end
+      lane_count++;
+      found = -1;
+      foreach (lane_seen[j]) begin
+        if (lane_seen[j].channel == int'(cmd[k].channel) && lane_seen[j].payload.op == lane_op(cmd[k].op)) found = j;
+      end
+      if (found < 0) begin
+        check(1'b0, $sformatf("%s at n = %h reached no lane", what[k], taken[k]));
+        continue;
+      end
+      check(lane_seen[found].apply == expected[k], $sformatf(
+            "%s at n = %h applies at %h, expected %h", what[k], taken[k], lane_seen[found].apply, expected[k]));
+      $display("%s: %s at n = %h applies at %h", name, what[k], taken[k], lane_seen[found].apply);
+    end
+    check(lane_seen.size() == lane_count, $sformatf("%0d lane commands, expected %0d", lane_seen.size(), lane_count));
+    check(error_events == first_errors + (accepted[2] ? 0 : 1), $sformatf("%0d refusals", error_events - first_errors));
+    check(late_starts == 0, $sformatf("%0d late commands", late_starts));
+  endtask
+
   // Test: bookings, moves and stops on both sides of the wrap
   task automatic test_wrap_cmd();
     engine_ready <= 1'b0;
@@ -2174,6 +2269,7 @@ module tb_mgr;
       "mgr_commands": test_commands();
       "mgr_move_window": test_move_window();
       "mgr_reset": test_reset();
+      "mgr_reset_short": test_reset_short();
       "mgr_credit_full": test_credit_full();
       "mgr_notch_event": test_notch_event();
       "mgr_event_window": test_event_window();

@@ -50,6 +50,10 @@ TESTS += mgr_reset
 mgr_reset_BENCH := mgr
 mgr_reset_SEEDS := amber
 
+TESTS += mgr_reset_short
+mgr_reset_short_BENCH := mgr
+mgr_reset_short_SEEDS := amber
+
 TESTS += mgr_credit_full
 mgr_credit_full_BENCH := mgr
 mgr_credit_full_SEEDS := amber birch
