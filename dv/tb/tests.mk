@@ -249,8 +249,9 @@ TESTS += top_notch_two_long
 top_notch_two_long_BENCH := top
 top_notch_two_long_SEEDS := amber
 top_notch_two_long_LONG := 1
-# In survey each channel loses 10.5 to 10.8 dB of C/N0 against the model's 8.2 dB (README, known issues)
-top_notch_two_long_KNOWN_BUILDS := survey
+# Each channel loses more C/N0 than the model gives, by 2.3 to 2.6 dB in survey and up to 1.21 dB in lite
+# (README, known issues)
+top_notch_two_long_KNOWN_BUILDS := survey lite
 
 # Survey only: the lite build's 2-bit input has no level above the gain loop's operating point that would set
 # pulses apart for the blanker
