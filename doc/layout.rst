@@ -213,6 +213,49 @@ worst path for each clock pair and direction, and a pair without a timed path fa
 Results
 -------
 
+With the order of sample numbers across the wrap
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr PNR_CORES=3`` was called on commit b2284fa, the final design RTL. It adds to the tree
+below the order of sample numbers by their 48-bit difference in the measurement latch, the timing
+unit, the raw capture and the channel manager, and the manager's booking load after a reset. Later
+commits change only documents and the known-issue marks. It started from an empty build folder on
+the shared machine, beside a full synthesis and simulator runs, took 23 minutes and passed every
+step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Result
+   * - Cells after synthesis
+     - 481,258, of which 117,110 are registers, 148,776 um\ :sup:`2`
+   * - Worst slack after synthesis (slow corner, ideal clock)
+     - +30.7 ps beyond the 50 ps setup uncertainty, with no failing endpoint. Synthesis's own layout
+       estimate meets the clock with 18 ps to spare
+   * - Synthesis time
+     - 63 s wall (75 s of processor time), 1.7 GB
+   * - Layout time and memory
+     - 510 s wall for the flow (8.0 minutes in its steps), 6.4 GB at most
+   * - Setup slack, routed, extracted wires
+     - 372.6 ps at the slow corner and 1,248.3 ps at the fast corner, no failing endpoint
+   * - Hold slack, routed, extracted wires
+     - 43.4 ps at the slow corner and 15.4 ps at the fast corner, no failing endpoint
+   * - Crossing paths against their bound
+     - 2,747.3 ps at the slow corner and 2,910.5 ps at the fast corner (``ant1_clk`` to
+       ``clk_core``), all four clock pairs timed
+   * - Routing
+     - 538,097 signal nets, none without wires, no DRC violation reported by the router
+   * - Port delays
+     - all 376 port bits have both a minimum and a maximum delay
+   * - Equivalence of the routed netlist
+     - all eleven jobs equivalent (exit 0) in 770 s, the slowest ``kg_acq_engine`` (751 s) and
+       ``kg_loop_engine`` (336 s)
+   * - Gate-level run
+     - ``top_smoke`` passed on the synthesized netlist from unknown values (15 s wall), and the
+       output checker found every control output known on all 14,655 core cycles after reset
+
 With the crossing bounds and the reset-crossing mends
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -101,163 +101,168 @@ module kg_lane_nco
   endfunction
 
   // Per-channel state arrays
-  nco_state_t                      state_q             [CHANNELS_PER_LANE];
-  logic                            active_q            [CHANNELS_PER_LANE];
-  gen_t                            gen_q               [CHANNELS_PER_LANE];
-  logic         [   ANTENNA_W-1:0] antenna_q           [CHANNELS_PER_LANE];
-  logic         [   SPACING_W-1:0] code_spacing_q      [CHANNELS_PER_LANE];
-  logic         [   SPACING_W-1:0] subc_spacing_q      [CHANNELS_PER_LANE];
-  logic                            sub_dump_q          [CHANNELS_PER_LANE];
-  chan_status_t                    status_q            [CHANNELS_PER_LANE];
-  logic                            starting_q          [CHANNELS_PER_LANE];
+  nco_state_t                       state_q             [CHANNELS_PER_LANE];
+  logic                             active_q            [CHANNELS_PER_LANE];
+  gen_t                             gen_q               [CHANNELS_PER_LANE];
+  logic         [    ANTENNA_W-1:0] antenna_q           [CHANNELS_PER_LANE];
+  logic         [    SPACING_W-1:0] code_spacing_q      [CHANNELS_PER_LANE];
+  logic         [    SPACING_W-1:0] subc_spacing_q      [CHANNELS_PER_LANE];
+  logic                             sub_dump_q          [CHANNELS_PER_LANE];
+  chan_status_t                     status_q            [CHANNELS_PER_LANE];
+  logic                             starting_q          [CHANNELS_PER_LANE];
 
   // Pending registers
-  logic                            cmd_full_q          [CHANNELS_PER_LANE];
-  gen_t                            cmd_gen_q           [CHANNELS_PER_LANE];
-  sample_n_t                       cmd_apply_q         [CHANNELS_PER_LANE];
-  pending_cmd_t                    cmd_q               [CHANNELS_PER_LANE];
-  logic                            loop_full_q         [CHANNELS_PER_LANE];
-  gen_t                            loop_gen_q          [CHANNELS_PER_LANE];
-  sample_n_t                       loop_apply_q        [CHANNELS_PER_LANE];
-  loop_update_t                    loop_q              [CHANNELS_PER_LANE];
+  logic                             cmd_full_q          [CHANNELS_PER_LANE];
+  gen_t                             cmd_gen_q           [CHANNELS_PER_LANE];
+  sample_n_t                        cmd_apply_q         [CHANNELS_PER_LANE];
+  pending_cmd_t                     cmd_q               [CHANNELS_PER_LANE];
+  logic                             loop_full_q         [CHANNELS_PER_LANE];
+  gen_t                             loop_gen_q          [CHANNELS_PER_LANE];
+  sample_n_t                        loop_apply_q        [CHANNELS_PER_LANE];
+  loop_update_t                     loop_q              [CHANNELS_PER_LANE];
 
   // Slot sequencer
-  logic                            seq_valid;
-  slot_t                           seq_slot;
-  slot_t                           seq_next_slot;
-  sample_n_t                       seq_sample_n;
-  cplx_sample_t [NUM_ANTENNAS-1:0] seq_sample;
-  sample_n_t                       seq_cmd_apply;
-  sample_n_t                       seq_loop_apply;
+  logic                             seq_valid;
+  slot_t                            seq_slot;
+  slot_t                            seq_next_slot;
+  sample_n_t                        seq_sample_n;
+  cplx_sample_t [ NUM_ANTENNAS-1:0] seq_sample;
+  sample_n_t                        seq_cmd_apply;
+  sample_n_t                        seq_loop_apply;
 
   // Stage A
-  apply_check_t                    a_cmd_check;
-  apply_check_t                    a_loop_check;
-  logic                            a_cmd_due;
-  logic                            a_loop_due;
+  apply_check_t                     a_cmd_check;
+  apply_check_t                     a_loop_check;
+  logic                             a_cmd_due;
+  logic                             a_loop_due;
 
   // Stage B
-  logic                            b_valid;
-  slot_t                           b_slot;
-  sample_n_t                       b_sample_n;
-  cplx_sample_t [NUM_ANTENNAS-1:0] b_samples;
-  nco_state_t                      b_state;
-  logic                            b_active;
-  gen_t                            b_gen;
-  logic         [   ANTENNA_W-1:0] b_antenna;
-  logic         [   SPACING_W-1:0] b_code_spacing;
-  logic         [   SPACING_W-1:0] b_subc_spacing;
-  logic                            b_sub_dump;
-  chan_status_t                    b_status;
-  logic                            b_cmd_apply;
-  logic                            b_cmd_late;
-  logic         [      LATE_W-1:0] b_cmd_lateness;
-  gen_t                            b_cmd_gen;
-  pending_cmd_t                    b_cmd;
-  logic                            b_loop_apply;
-  logic                            b_loop_late;
-  logic         [      LATE_W-1:0] b_loop_lateness;
-  gen_t                            b_loop_gen;
-  loop_update_t                    b_loop;
+  logic                             b_valid;
+  slot_t                            b_slot;
+  sample_n_t                        b_sample_n;
+  cplx_sample_t [ NUM_ANTENNAS-1:0] b_samples;
+  nco_state_t                       b_state;
+  logic                             b_active;
+  gen_t                             b_gen;
+  logic         [    ANTENNA_W-1:0] b_antenna;
+  logic         [    SPACING_W-1:0] b_code_spacing;
+  logic         [    SPACING_W-1:0] b_subc_spacing;
+  logic                             b_sub_dump;
+  chan_status_t                     b_status;
+  logic                             b_cmd_apply;
+  logic                             b_cmd_late;
+  logic         [       LATE_W-1:0] b_cmd_lateness;
+  gen_t                             b_cmd_gen;
+  pending_cmd_t                     b_cmd;
+  logic                             b_loop_apply;
+  logic                             b_loop_late;
+  logic         [       LATE_W-1:0] b_loop_lateness;
+  gen_t                             b_loop_gen;
+  loop_update_t                     b_loop;
 
   // Stage B results
-  nco_state_t                      b_next_state;
-  logic                            b_next_active;
-  gen_t                            b_next_gen;
-  logic         [   ANTENNA_W-1:0] b_next_antenna;
-  logic         [   SPACING_W-1:0] b_next_code_spacing;
-  logic         [   SPACING_W-1:0] b_next_subc_spacing;
-  logic                            b_next_sub_dump;
-  chan_status_t                    b_next_status;
-  logic                            b_start;
-  logic                            b_loop_stale;
-  logic                            b_loop_take;
+  nco_state_t                       b_next_state;
+  logic                             b_next_active;
+  gen_t                             b_next_gen;
+  logic         [    ANTENNA_W-1:0] b_next_antenna;
+  logic         [    SPACING_W-1:0] b_next_code_spacing;
+  logic         [    SPACING_W-1:0] b_next_subc_spacing;
+  logic                             b_next_sub_dump;
+  chan_status_t                     b_next_status;
+  logic                             b_start;
+  logic                             b_loop_stale;
+  logic                             b_loop_take;
 
   // Stage C
-  logic                            c_valid;
-  slot_t                           c_slot;
-  sample_n_t                       c_sample_n;
-  cplx_sample_t                    c_sample;
-  nco_state_t                      c_state;
-  logic                            c_active;
-  gen_t                            c_gen;
-  logic         [   ANTENNA_W-1:0] c_antenna;
-  logic         [   SPACING_W-1:0] c_code_spacing;
-  logic         [   SPACING_W-1:0] c_subc_spacing;
-  logic                            c_sub_dump;
-  chan_status_t                    c_status;
-  logic                            c_restart;
-  logic                            c_sec_apply;
-  logic         [   SEC_IDX_W-1:0] c_sec_adjust;
-  logic         [   SEC_IDX_W-1:0] c_sec_sum;
-  logic         [   SEC_IDX_W+1:0] c_sec_sum_wide;
+  logic                             c_valid;
+  slot_t                            c_slot;
+  sample_n_t                        c_sample_n;
+  cplx_sample_t                     c_sample;
+  nco_state_t                       c_state;
+  logic                             c_active;
+  gen_t                             c_gen;
+  logic         [    ANTENNA_W-1:0] c_antenna;
+  logic         [    SPACING_W-1:0] c_code_spacing;
+  logic         [    SPACING_W-1:0] c_subc_spacing;
+  logic                             c_sub_dump;
+  chan_status_t                     c_status;
+  logic                             c_restart;
+  logic                             c_sec_apply;
+  logic         [    SEC_IDX_W-1:0] c_sec_adjust;
+  logic         [    SEC_IDX_W-1:0] c_sec_sum;
+  logic         [    SEC_IDX_W+1:0] c_sec_sum_wide;
 
   // Stage D
-  logic                            d_valid;
-  slot_t                           d_slot;
-  sample_n_t                       d_sample_n;
-  cplx_sample_t                    d_sample;
-  nco_state_t                      d_state;
-  logic                            d_active;
-  gen_t                            d_gen;
-  logic         [   ANTENNA_W-1:0] d_antenna;
-  logic         [   SPACING_W-1:0] d_code_spacing;
-  logic         [   SPACING_W-1:0] d_subc_spacing;
-  logic                            d_sub_dump;
-  chan_status_t                    d_status;
-  logic                            d_restart;
+  logic                             d_valid;
+  slot_t                            d_slot;
+  sample_n_t                        d_sample_n;
+  cplx_sample_t                     d_sample;
+  nco_state_t                       d_state;
+  logic                             d_active;
+  gen_t                             d_gen;
+  logic         [    ANTENNA_W-1:0] d_antenna;
+  logic         [    SPACING_W-1:0] d_code_spacing;
+  logic         [    SPACING_W-1:0] d_subc_spacing;
+  logic                             d_sub_dump;
+  chan_status_t                     d_status;
+  logic                             d_restart;
 
   // Stage E
-  logic                            e_valid;
-  slot_t                           e_slot;
-  sample_n_t                       e_sample_n;
-  cplx_sample_t                    e_sample;
-  logic                            e_active;
-  gen_t                            e_gen;
-  logic         [   ANTENNA_W-1:0] e_antenna;
-  logic         [   SPACING_W-1:0] e_code_spacing;
-  logic         [   SPACING_W-1:0] e_subc_spacing;
-  logic                            e_sub_dump;
-  chan_status_t                    e_status;
-  logic                            e_restart;
+  logic                             e_valid;
+  slot_t                            e_slot;
+  sample_n_t                        e_sample_n;
+  cplx_sample_t                     e_sample;
+  logic                             e_active;
+  gen_t                             e_gen;
+  logic         [    ANTENNA_W-1:0] e_antenna;
+  logic         [    SPACING_W-1:0] e_code_spacing;
+  logic         [    SPACING_W-1:0] e_subc_spacing;
+  logic                             e_sub_dump;
+  chan_status_t                     e_status;
+  logic                             e_restart;
 
   // Stage F
-  logic                            f_valid;
-  slot_t                           f_slot;
-  sample_n_t                       f_sample_n;
-  cplx_sample_t                    f_sample;
-  nco_state_t                      f_state;
-  logic                            f_active;
-  gen_t                            f_gen;
-  logic         [   ANTENNA_W-1:0] f_antenna;
-  logic         [   SPACING_W-1:0] f_code_spacing;
-  logic         [   SPACING_W-1:0] f_subc_spacing;
-  logic                            f_sub_dump;
-  chan_status_t                    f_status;
-  logic                            f_restart;
-  logic                            f_starting;
-  logic         [  CARR_PHASE_W:0] f_phase_next;
-  logic         [   CODE_FRAC_W:0] f_code_next;
-  logic         [  CHIP_IDX_W-1:0] f_ms_end;
+  logic                             f_valid;
+  slot_t                            f_slot;
+  sample_n_t                        f_sample_n;
+  cplx_sample_t                     f_sample;
+  nco_state_t                       f_state;
+  logic                             f_active;
+  gen_t                             f_gen;
+  logic         [    ANTENNA_W-1:0] f_antenna;
+  logic         [    SPACING_W-1:0] f_code_spacing;
+  logic         [    SPACING_W-1:0] f_subc_spacing;
+  logic                             f_sub_dump;
+  chan_status_t                     f_status;
+  logic                             f_restart;
+  logic                             f_starting;
+  logic         [   CARR_PHASE_W:0] f_phase_next;
+  logic         [    CODE_FRAC_W:0] f_code_next;
+  logic         [   CHIP_IDX_W-1:0] f_ms_end;
+  logic         [CARR_CYCLES_W-1:0] f_cycles_up;
+  logic         [CARR_CYCLES_W-1:0] f_cycles_down;
 
   // Stage G
-  logic                            g_valid;
-  slot_t                           g_slot;
-  nco_state_t                      g_state;
-  logic                            g_active;
-  gen_t                            g_gen;
-  logic         [   ANTENNA_W-1:0] g_antenna;
-  logic         [   SPACING_W-1:0] g_code_spacing;
-  logic         [   SPACING_W-1:0] g_subc_spacing;
-  logic                            g_sub_dump;
-  chan_status_t                    g_status;
-  logic         [CARR_PHASE_W-1:0] g_phase_next;
-  logic                            g_phase_carry;
-  logic                            g_code_carry;
-  logic         [ CODE_FRAC_W-1:0] g_code_frac;
-  logic                            g_epoch_chip;
-  logic                            g_ms_chip;
-  nco_state_t                      g_next_state;
+  logic                             g_valid;
+  slot_t                            g_slot;
+  nco_state_t                       g_state;
+  logic                             g_active;
+  gen_t                             g_gen;
+  logic         [    ANTENNA_W-1:0] g_antenna;
+  logic         [    SPACING_W-1:0] g_code_spacing;
+  logic         [    SPACING_W-1:0] g_subc_spacing;
+  logic                             g_sub_dump;
+  chan_status_t                     g_status;
+  logic         [ CARR_PHASE_W-1:0] g_phase_next;
+  logic                             g_phase_carry;
+  logic                             g_rate_negative;
+  logic         [CARR_CYCLES_W-1:0] g_cycles_up;
+  logic         [CARR_CYCLES_W-1:0] g_cycles_down;
+  logic                             g_code_carry;
+  logic         [  CODE_FRAC_W-1:0] g_code_frac;
+  logic                             g_epoch_chip;
+  logic                             g_ms_chip;
+  nco_state_t                       g_next_state;
 
   // Accept updates
   assign cmd_ready  = rst_n && !cmd_full_q[cmd_slot] && (cmd_payload.op != CMD_START || load_ready);
@@ -404,8 +409,7 @@ module kg_lane_nco
     b_loop_take = b_valid && b_loop_apply && (b_loop_gen == b_next_gen);
 
     late_fix.loop_carr_factor = (CARR_RATE_W + 1)'(b_loop.carr_rate) - (CARR_RATE_W + 1)'(b_next_state.carr_rate);
-    late_fix.loop_code_factor = $signed({1'b0, b_loop.code_rate}) -
-        $signed({1'b0, b_next_state.code_rate});
+    late_fix.loop_code_factor = $signed({1'b0, b_loop.code_rate}) - $signed({1'b0, b_next_state.code_rate});
 
     if (b_loop_take) begin
       b_next_state.carr_rate = b_loop.carr_rate;
@@ -416,7 +420,7 @@ module kg_lane_nco
     end
   end
 
-  assign late_increment = 2'(b_valid && b_cmd_apply && b_cmd_late) + 2'(b_loop_take && b_loop_late);
+  assign late_increment  = 2'(b_valid && b_cmd_apply && b_cmd_late) + 2'(b_loop_take && b_loop_late);
   assign stale_increment = b_loop_stale;
 
   // Register the applied state
@@ -572,36 +576,44 @@ module kg_lane_nco
   assign f_code_next = (CODE_FRAC_W + 1)'(f_state.code_frac) + (CODE_FRAC_W + 1)'(f_state.code_rate);
   assign f_ms_end = (CHIP_IDX_W'(f_state.ms_idx + 1'b1) << 10) - CHIP_IDX_W'(f_state.ms_idx + 1'b1);
 
+  // Form both carrier cycle steps a stage ahead, so the next stage only picks one
+  assign f_cycles_up = f_state.carr_cycles + CARR_CYCLES_W'(1);
+  assign f_cycles_down = f_state.carr_cycles - CARR_CYCLES_W'(1);
+
   always_ff @(posedge clk) begin
     if (!rst_n) g_valid <= 1'b0;
     else g_valid <= f_valid;
   end
 
   always_ff @(posedge clk) begin
-    g_slot         <= f_slot;
-    g_state        <= f_state;
-    g_active       <= f_active;
-    g_gen          <= f_gen;
-    g_antenna      <= f_antenna;
-    g_code_spacing <= f_code_spacing;
-    g_subc_spacing <= f_subc_spacing;
-    g_sub_dump     <= f_sub_dump;
-    g_status       <= f_status;
-    g_phase_next   <= f_phase_next[CARR_PHASE_W-1:0];
-    g_phase_carry  <= f_phase_next[CARR_PHASE_W];
-    g_code_carry   <= f_code_next[CODE_FRAC_W];
-    g_code_frac    <= f_code_next[CODE_FRAC_W-1:0];
-    g_epoch_chip   <= (f_state.chip_idx == LAST_CHIP);
-    g_ms_chip      <= (f_state.chip_idx + 1'b1 == f_ms_end);
+    g_slot          <= f_slot;
+    g_state         <= f_state;
+    g_active        <= f_active;
+    g_gen           <= f_gen;
+    g_antenna       <= f_antenna;
+    g_code_spacing  <= f_code_spacing;
+    g_subc_spacing  <= f_subc_spacing;
+    g_sub_dump      <= f_sub_dump;
+    g_status        <= f_status;
+    g_phase_next    <= f_phase_next[CARR_PHASE_W-1:0];
+    g_phase_carry   <= f_phase_next[CARR_PHASE_W];
+    g_rate_negative <= f_state.carr_rate < 0;
+    g_cycles_up     <= f_cycles_up;
+    g_cycles_down   <= f_cycles_down;
+    g_code_carry    <= f_code_next[CODE_FRAC_W];
+    g_code_frac     <= f_code_next[CODE_FRAC_W-1:0];
+    g_epoch_chip    <= (f_state.chip_idx == LAST_CHIP);
+    g_ms_chip       <= (f_state.chip_idx + 1'b1 == f_ms_end);
   end
 
   // Step the chip, millisecond and secondary indices
   always_comb begin
     g_next_state = g_state;
     if (g_active) begin
-      g_next_state.carr_cycles = g_state.carr_cycles + CARR_CYCLES_W'(g_phase_carry) - CARR_CYCLES_W'(g_state.carr_rate < 0);
+      if (g_phase_carry && !g_rate_negative) g_next_state.carr_cycles = g_cycles_up;
+      else if (!g_phase_carry && g_rate_negative) g_next_state.carr_cycles = g_cycles_down;
       g_next_state.carr_phase = g_phase_next;
-      g_next_state.code_frac = g_code_frac;
+      g_next_state.code_frac  = g_code_frac;
       if (g_code_carry) begin
         if (g_epoch_chip) begin
           g_next_state.chip_idx = '0;
