@@ -216,12 +216,13 @@ Results
 With the order of sample numbers across the wrap
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr PNR_CORES=3`` was called on commit b2284fa, the final design RTL. It adds to the tree
+``make pnr PNR_CORES=3`` was called on commit 72c664b, the final design RTL. It adds to the tree
 below the order of sample numbers by their 48-bit difference in the measurement latch, the timing
-unit, the raw capture and the channel manager, and the manager's booking load after a reset. Later
-commits change only documents and the known-issue marks. It started from an empty build folder on
-the shared machine, beside a full synthesis and simulator runs, took 23 minutes and passed every
-step.
+unit, the raw capture and the channel manager, the manager's booking load after a reset, and the
+lane's carrier cycle steps formed a stage ahead. Later commits change only documents. It started
+from an empty build folder on the shared machine, beside a full synthesis and continuous
+integration, took 24 minutes and passed every step. A call on commit b2284fa, without the lane's
+change, also passed every step.
 
 .. list-table::
    :header-rows: 1
@@ -230,30 +231,30 @@ step.
    * - Figure
      - Result
    * - Cells after synthesis
-     - 481,258, of which 117,110 are registers, 148,776 um\ :sup:`2`
+     - 480,873, of which 117,169 are registers, 148,805 um\ :sup:`2`
    * - Worst slack after synthesis (slow corner, ideal clock)
-     - +30.7 ps beyond the 50 ps setup uncertainty, with no failing endpoint. Synthesis's own layout
-       estimate meets the clock with 18 ps to spare
+     - +122.9 ps beyond the 50 ps setup uncertainty, with no failing endpoint. Synthesis's own layout
+       estimate meets the clock with 15 ps to spare
    * - Synthesis time
-     - 63 s wall (75 s of processor time), 1.7 GB
+     - 52 s wall (72 s of processor time), 1.7 GB
    * - Layout time and memory
-     - 510 s wall for the flow (8.0 minutes in its steps), 6.4 GB at most
+     - 533 s wall for the flow (8.4 minutes in its steps), 6.4 GB at most
    * - Setup slack, routed, extracted wires
-     - 372.6 ps at the slow corner and 1,248.3 ps at the fast corner, no failing endpoint
+     - 364.0 ps at the slow corner and 1,287.6 ps at the fast corner, no failing endpoint
    * - Hold slack, routed, extracted wires
-     - 43.4 ps at the slow corner and 15.4 ps at the fast corner, no failing endpoint
+     - 36.0 ps at the slow corner and 14.6 ps at the fast corner, no failing endpoint
    * - Crossing paths against their bound
-     - 2,747.3 ps at the slow corner and 2,910.5 ps at the fast corner (``ant1_clk`` to
+     - 2,736.5 ps at the slow corner and 2,903.9 ps at the fast corner (``ant0_clk`` to
        ``clk_core``), all four clock pairs timed
    * - Routing
-     - 538,097 signal nets, none without wires, no DRC violation reported by the router
+     - 533,168 signal nets, none without wires, no DRC violation reported by the router
    * - Port delays
      - all 376 port bits have both a minimum and a maximum delay
    * - Equivalence of the routed netlist
-     - all eleven jobs equivalent (exit 0) in 770 s, the slowest ``kg_acq_engine`` (751 s) and
-       ``kg_loop_engine`` (336 s)
+     - all eleven jobs equivalent (exit 0) in 816 s, the slowest ``kg_acq_engine`` (797 s) and
+       ``kg_chan_mgr`` (259 s)
    * - Gate-level run
-     - ``top_smoke`` passed on the synthesized netlist from unknown values (15 s wall), and the
+     - ``top_smoke`` passed on the synthesized netlist from unknown values (18 s wall), and the
        output checker found every control output known on all 14,655 core cycles after reset
 
 With the crossing bounds and the reset-crossing mends
@@ -481,7 +482,7 @@ Full builds
 ``make synth`` synthesizes the full survey and lite builds at the slow corner against the 3,055 ps
 clock, each with its own constraints (``syn/kg_b1c_survey.sdc``, ``syn/kg_b1c_lite.sdc``), and
 ``tools/synth_report.py`` gives the worst slack of each unit and of the crossing paths from its log.
-The README gives the figures of both builds on commit e3861dd. The survey figures below come
+The README gives the figures of both builds on commit 72c664b. The survey figures below come
 from an earlier run on commit a6d7989 with two threads, in 465 s wall on a loaded machine. The clock is met
 with 98.5 ps to spare and no failing endpoint, with 1,261,377 cells (323,489 registers) and
 320,711 um\ :sup:`2`. Synthesis's own layout estimate leaves 46 ps to spare.
