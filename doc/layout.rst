@@ -262,8 +262,8 @@ With the crossing bounds and the reset-crossing mends
 
 ``make pnr PNR_CORES=3`` was called on commit e3861dd, the design RTL with the mends of the sample
 FIFO's reset crossing, the measurement latch's arming, the raw capture and the event window, and the
-constraints that bound the crossing paths. Later commits change only tests, the mutant table and
-documents. It started from an empty build folder on a machine shared with continuous integration, a
+constraints that bound the crossing paths. The commits up to 6d28822 change only tests, the
+mutant table and documents. It started from an empty build folder on a machine shared with continuous integration, a
 full synthesis and long simulations, took 43.5 minutes and passed every step.
 
 .. list-table::

@@ -292,6 +292,15 @@ Tests
    * - ``mgr_event_window``
      - The event head after a reset from random storage and after the last pop of rounds of results
        and notch events, zero in every cycle without an event, every event against the specification
+   * - ``mgr_wrap_cmd``
+     - STARTs, STOPs and MOVEs booked across the wrap of the sample counter, with a booking from before
+       the wrap and a MOVE whose sample wraps, against the model of the start scheduling
+   * - ``mgr_wrap_reacq``
+     - Windows and losses on both sides of the wrap of the sample counter, with window reuse, new
+       snapshots and retries against the specification
+   * - ``mgr_reset_short``
+     - A one-cycle core reset that clears the sample counter in mid-traffic, then a START, a STOP and a
+       MOVE in the first cycles after it, each apply sample against the model of the start scheduling
    * - ``timing_pps``
      - Random periods, widths and first times in both polarities, a single pulse, a zero width, a
        disable in mid-pulse
@@ -305,8 +314,8 @@ Tests
        cycle after it
    * - ``timing_wrap``
      - Pulse trains that step across the wrap of the sample counter, a steer written before the wrap
-       for a time after it and one written after it for a time before it, and written times 2^47 and
-       2^47 - 1 samples after the pulse end
+       for a time after it and one written after it for a time before it, and written times 2\ :sup:`47` and
+       2\ :sup:`47` − 1 samples after the pulse end
    * - ``regfile_map``
      - Reset value, write mask and source of every register
    * - ``regfile_race``
@@ -886,8 +895,16 @@ Measured time
 is about its processor time divided by the number of cores. Every build and run prints its wall and
 processor seconds, and ``make test`` adds them up.
 
-The last run of ``.ci/run`` on a clean clone with an empty ``HOME`` was made on commit 663ce6f, the
-tree with the notch filters and its final design RTL, with eight jobs on the 8-core machine, which a
+The last run of ``.ci/run`` on a clean clone with an empty ``HOME`` was made on commit 72c664b, the
+final design RTL, with four jobs on the 8-core machine, which a layout run shared for its first
+19 minutes. It passed in 2,409 s of wall time and took about 160 minutes of processor time (154.0
+minutes user and 5.8 system). Its steps took: lint 12 s, ``make test`` 1,930 s wall and 8,864
+processor seconds for 776 runs (no known failure), coverage 2 s over 266 Verilator runs (lines
+98.1 %, branches 97.8 %, 79 of 79 cover points), elab 1 s, mutants 50 s wall and 276 processor
+seconds for 56 rows (49 killed, 7 listed in ``open.tsv``), and formal 411 s wall and 431 processor
+seconds for 27 proofs, of which ``kg_async_fifo_flush`` took 190 s.
+
+The run before, on commit 663ce6f, the tree with the notch filters, was made with eight jobs on the 8-core machine, which a
 layout run and three long simulations shared (load 12 to 18). It passed in 3,074 s of wall time and
 took about 149 minutes of processor time (144.4 minutes user and 4.6 system). Its steps took: lint
 14 s, ``make test`` 2,651 s wall and 8,310 processor seconds for 703 runs (no known failure), coverage
@@ -1087,8 +1104,10 @@ The rows that needed new checks, and the rows that are not killed, are these:
        because the write side stays busy while it sees the read side's flush
 
 Row M16 left the table because the reworked channel manager no longer has its line, row M42
-because the reset-clean FIFO handshake no longer has its line, and row M05 because the raw capture's
-start test became a compare modulo the sample counter. Rows M31 to M36
+because the reset-clean FIFO handshake no longer has its line, row M01 because the measurement
+latch's arming was rewritten, and row M05 because the raw capture's start test became a compare
+modulo the sample counter. Rows M54 to M60 were drawn with seed ``rowan`` over the mended latch, raw
+capture, event queue, timing unit and sample FIFO. Rows M31 to M36
 were drawn for the acquisition engine and the secondary-code synchronizer, and rows M37 to M40 for the
 timing unit, the dump records and the run-time blanking threshold. Row M02 left the table when the
 measurement latch's late test became a modular compare, and rows M61 and M62 were drawn over the latch
@@ -3062,8 +3081,8 @@ The long top-level tests were run again under the simulator on ``amber`` on comm
 the mends of the sample FIFO's reset crossing, the measurement latch's arming, the raw capture of
 zero blocks and the event window, and the lite retiming. The order of sample numbers across the
 counter's wrap and the manager's booking load after a reset came later, and these runs were not
-repeated on them. Each run was ``make build/make/runs/<test>.<build>.amber.poppy.result``, two at
-a time per build, on the shared machine at a load of 8 to 21. No log held an assertion or error line.
+repeated on them. Each run was the test's result target under the simulator (``make
+build/make/runs/<test>.<build>.amber.<simulator>.result``), two at a time per build, on the shared machine at a load of 8 to 21. No log held an assertion or error line.
 The simulator restarted ``top_sync_retry`` and ``top_reacq`` in survey once each after an internal
 fault of its own, and both then ran to their end. Every run passed except the lite run of
 ``top_notch_two_long`` (Long notch runs).
@@ -3291,8 +3310,8 @@ tests are listed under "Tests".
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-These figures come from ``make coverage`` in the last two runs of ``.ci/run`` (see "Measured time"), which gave the
-same figures over all 291 Verilator runs of ``make test``, none left out.
+These figures come from ``make coverage`` in the last run of ``.ci/run`` (see "Measured time"), over all
+266 Verilator runs of ``make test``, none left out. All 79 cover points of the plan were hit.
 
 .. list-table::
    :header-rows: 1
@@ -3302,52 +3321,51 @@ same figures over all 291 Verilator runs of ``make test``, none left out.
      - Lines
      - Branches
    * - acq
-     - 969 of 1,006 (96.3 %)
-     - 358 of 372 (96.2 %)
+     - 987 of 1,024 (96.4 %)
+     - 362 of 376 (96.3 %)
    * - codegen
-     - 399 of 404 (98.8 %)
-     - 159 of 164 (97.0 %)
+     - 400 of 404 (99.0 %)
+     - 160 of 164 (97.6 %)
    * - common
-     - 84 of 84 (100 %)
-     - 46 of 46 (100 %)
+     - 99 of 99 (100 %)
+     - 54 of 54 (100 %)
    * - dma
-     - 236 of 238 (99.2 %)
-     - 103 of 104 (99.0 %)
+     - 251 of 253 (99.2 %)
+     - 109 of 110 (99.1 %)
    * - frontend
-     - 275 of 282 (97.5 %)
-     - 117 of 122 (95.9 %)
+     - 745 of 775 (96.1 %)
+     - 303 of 314 (96.5 %)
    * - lane
-     - 529 of 537 (98.5 %)
-     - 162 of 166 (97.6 %)
+     - 581 of 592 (98.1 %)
+     - 173 of 178 (97.2 %)
    * - loop
-     - 670 of 679 (98.7 %)
-     - 341 of 344 (99.1 %)
+     - 706 of 714 (98.9 %)
+     - 364 of 366 (99.5 %)
    * - meas
-     - 130 of 132 (98.5 %)
-     - 36 of 36 (100 %)
+     - 153 of 155 (98.7 %)
+     - 44 of 44 (100 %)
    * - mgr
-     - 857 of 869 (98.6 %)
-     - 239 of 246 (97.2 %)
+     - 949 of 960 (98.9 %)
+     - 264 of 268 (98.5 %)
    * - regfile
-     - 572 of 574 (99.7 %)
-     - 88 of 90 (97.8 %)
+     - 646 of 650 (99.4 %)
+     - 115 of 118 (97.5 %)
    * - sync
      - 174 of 176 (98.9 %)
      - 75 of 76 (98.7 %)
    * - top
-     - 23 of 23 (100 %)
+     - 24 of 24 (100 %)
      - 2 of 2 (100 %)
    * - Total
-     - 4,918 of 5,004 (98.3 %)
-     - 1,726 of 1,768 (97.6 %)
+     - 5,715 of 5,826 (98.1 %)
+     - 2,025 of 2,070 (97.8 %)
 
-Lines and branches meet the target. In that run 39 of the 46 cover points were hit, and the seven
+Lines and branches meet the target. In an earlier run 39 of the 46 cover points then planned were hit, and the seven
 that were not were registered as known issues. Each of them now has a unit test that aims at it and
 checks the unit's behaviour there against its section of the specification. A merge of the 20
 Verilator runs of these five tests (both builds, seeds ``amber`` and ``birch``) was read with
 ``dv/cov/report.py``, which gave the hits below, so the seven are no longer registered in
-``dv/cov/coverage.mk``. ``make coverage`` has not been run over a full ``make test`` with these
-tests, so the figures above do not include them.
+``dv/cov/coverage.mk``. The run above includes these tests.
 
 .. list-table::
    :header-rows: 1

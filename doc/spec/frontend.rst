@@ -217,8 +217,8 @@ sees the request no later than the cleared pointer. The write side is busy
 from the edge at which it sees either the read side's request or its flush
 flag, because the two rise together but can be captured on different edges.
 This holds while the bits of each synchronizer word arrive within one core
-clock period of each other, which is why the crossing paths must be
-constrained to that skew.
+clock period of each other, which is why each crossing path is
+bounded to one core period.
 
 A write reset drops the write side's acknowledgment on the same edge that
 raises its request, and the read side can capture the two bits on different

@@ -223,8 +223,8 @@ time-mark source model at random offsets from the clock edges.
    * - ``timing_wrap``
      - Pulse trains that step across the wrap, onto its last cycle and onto
        sample 0, a steer from before the wrap to after it, a time before the
-       wrap written after it and dropped, and written times 2^47 (dropped) and
-       2^47 - 1 (taken) samples after the pulse end
+       wrap written after it and dropped, and written times 2\ :sup:`47` (dropped) and
+       2\ :sup:`47` − 1 (taken) samples after the pulse end
 
 All five tests pass in both builds under both simulators with seeds ``amber``
 and ``birch``.
