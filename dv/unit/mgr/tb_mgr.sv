@@ -1131,13 +1131,79 @@ module tb_mgr;
     wait_idle();
   endtask
 
+  // Check the searches of channels 0 to 2, lost before the window n0, and channel 3, lost after it
+  task automatic check_shared_window(sample_n_t n0);
+    int k;
+
+    // Check channels lost before the window reuse it
+    for (int c = 0; c < 3; c++) begin
+      k = job_of(c);
+      if (k < 0) begin
+        check(1'b0, $sformatf("no search for channel %0d", c));
+        continue;
+      end
+      check(!jobs_seen[k].new_snapshot && job_reused[k] && job_window[k] == n0, $sformatf(
+            "channel %0d lost at %h before the window: new snapshot %0d, reused %0d, n0 %h",
+            c,
+            true_epoch[c],
+            jobs_seen[k].new_snapshot,
+            job_reused[k],
+            job_window[k]
+            ));
+      if (c < 2)
+        check(narrow_around(jobs_seen[k], expected_centre(c, n0)), $sformatf(
+              "channel %0d, age %0d: blocks %0d to %0d, expected three around %0d",
+              c,
+              sample_diff(
+                  n0, true_epoch[c]
+              ),
+              jobs_seen[k].first_block,
+              jobs_seen[k].last_block,
+              expected_centre(
+                  c, n0
+              )
+              ));
+      else
+        check(is_full(jobs_seen[k]), $sformatf(
+              "channel %0d, age %0d: blocks %0d to %0d, expected every block",
+              c,
+              sample_diff(
+                  n0, true_epoch[c]
+              ),
+              jobs_seen[k].first_block,
+              jobs_seen[k].last_block
+              ));
+    end
+
+    // The channel lost after the window waits for the next capture
+    k = job_of(3);
+    if (k < 0) begin
+      check(1'b0, "no search for channel 3");
+    end else begin
+      check(jobs_seen[k].new_snapshot && !job_waited[k] && freeze_samples.size() == 2, $sformatf(
+            "channel 3 lost at %h after the window: new snapshot %0d, waited %0d, %0d freezes",
+            true_epoch[3],
+            jobs_seen[k].new_snapshot,
+            job_waited[k],
+            freeze_samples.size()
+            ));
+      check(sample_diff(jobs_taken[k], freeze_samples[0]) >= SPAN, $sformatf(
+            "channel 3 searched %0d samples after the freeze, before the capture was complete",
+            sample_diff(
+                jobs_taken[k], freeze_samples[0]
+            )
+            ));
+      check(narrow_around(jobs_seen[k], expected_centre(3, job_window[k])), $sformatf(
+            "channel 3: blocks %0d to %0d on the new window", jobs_seen[k].first_block, jobs_seen[k].last_block));
+    end
+  endtask
+
   // Test: channels lost before the frozen window share it, a later loss waits for the next capture
   task automatic test_reacq_share();
     localparam longint AGE_LIMIT = longint'(1) << 24;
     gen_t generation[6];
     sample_n_t n0;
     int k;
-    int centre;
     $display("%s: a host job freezes a window", name);
     reacq_cfg <= '{
         coarse_bins: 4'd1,
@@ -1165,61 +1231,7 @@ module tb_mgr;
     answer_jobs(5, 20_000_000);
     wait_idle();
     check(jobs_seen.size() == 5, $sformatf("%0d searches, expected the host job and 4", jobs_seen.size()));
-    for (int c = 0; c < 3; c++) begin
-      k = job_of(c);
-      if (k < 0) begin
-        check(1'b0, $sformatf("no search for channel %0d", c));
-        continue;
-      end
-      check(!jobs_seen[k].new_snapshot && job_reused[k] && job_window[k] == n0, $sformatf(
-            "channel %0d lost before the window: new snapshot %0d, reused %0d, n0 %0d",
-            c,
-            jobs_seen[k].new_snapshot,
-            job_reused[k],
-            job_window[k]
-            ));
-      centre = expected_centre(c, n0);
-      if (c < 2)
-        check(narrow_around(jobs_seen[k], centre), $sformatf(
-              "channel %0d, age %0d: blocks %0d to %0d, expected three around %0d",
-              c,
-              sample_diff(
-                  n0, true_epoch[c]
-              ),
-              jobs_seen[k].first_block,
-              jobs_seen[k].last_block,
-              centre
-              ));
-      else
-        check(is_full(jobs_seen[k]), $sformatf(
-              "channel %0d, age %0d: blocks %0d to %0d, expected every block",
-              c,
-              sample_diff(
-                  n0, true_epoch[c]
-              ),
-              jobs_seen[k].first_block,
-              jobs_seen[k].last_block
-              ));
-    end
-    k = job_of(3);
-    if (k < 0) begin
-      check(1'b0, "no search for channel 3");
-    end else begin
-      check(jobs_seen[k].new_snapshot && !job_waited[k] && freeze_samples.size() == 2, $sformatf(
-            "channel 3 lost after the window: new snapshot %0d, waited %0d, %0d freezes",
-            jobs_seen[k].new_snapshot,
-            job_waited[k],
-            freeze_samples.size()
-            ));
-      check(sample_diff(jobs_taken[k], freeze_samples[0]) >= SPAN, $sformatf(
-            "channel 3 searched %0d samples after the freeze, before the capture was complete",
-            sample_diff(
-                jobs_taken[k], freeze_samples[0]
-            )
-            ));
-      check(narrow_around(jobs_seen[k], expected_centre(3, job_window[k])), $sformatf(
-            "channel 3: blocks %0d to %0d on the new window", jobs_seen[k].first_block, jobs_seen[k].last_block));
-    end
+    check_shared_window(n0);
     check(block_misses == 0, $sformatf("%0d searches missed the channel's code phase", block_misses));
     check(reuse_misses == 0, $sformatf("%0d reuse jobs found no frozen window", reuse_misses));
 
@@ -2098,67 +2110,7 @@ module tb_mgr;
     check(jobs_seen.size() == (retry ? 6 : 5), $sformatf("%0d searches, expected %0d", jobs_seen.size(), retry ? 6 : 5
           ));
 
-    // Channels lost before the window reuse it
-    for (int c = 0; c < 3; c++) begin
-      k = job_of(c);
-      if (k < 0) begin
-        check(1'b0, $sformatf("no search for channel %0d", c));
-        continue;
-      end
-      check(!jobs_seen[k].new_snapshot && job_reused[k] && job_window[k] == n0, $sformatf(
-            "channel %0d lost at %h before the window: new snapshot %0d, reused %0d, n0 %h",
-            c,
-            true_epoch[c],
-            jobs_seen[k].new_snapshot,
-            job_reused[k],
-            job_window[k]
-            ));
-      if (c < 2)
-        check(narrow_around(jobs_seen[k], expected_centre(c, n0)), $sformatf(
-              "channel %0d, age %0d: blocks %0d to %0d, expected three around %0d",
-              c,
-              sample_diff(
-                  n0, true_epoch[c]
-              ),
-              jobs_seen[k].first_block,
-              jobs_seen[k].last_block,
-              expected_centre(
-                  c, n0
-              )
-              ));
-      else
-        check(is_full(jobs_seen[k]), $sformatf(
-              "channel %0d, age %0d: blocks %0d to %0d, expected every block",
-              c,
-              sample_diff(
-                  n0, true_epoch[c]
-              ),
-              jobs_seen[k].first_block,
-              jobs_seen[k].last_block
-              ));
-    end
-
-    // The channel lost after the window waits for the next capture
-    k = job_of(3);
-    if (k < 0) begin
-      check(1'b0, "no search for channel 3");
-    end else begin
-      check(jobs_seen[k].new_snapshot && !job_waited[k] && freeze_samples.size() == 2, $sformatf(
-            "channel 3 lost at %h after the window: new snapshot %0d, waited %0d, %0d freezes",
-            true_epoch[3],
-            jobs_seen[k].new_snapshot,
-            job_waited[k],
-            freeze_samples.size()
-            ));
-      check(sample_diff(jobs_taken[k], freeze_samples[0]) >= SPAN, $sformatf(
-            "channel 3 searched %0d samples after the freeze, before the capture was complete",
-            sample_diff(
-                jobs_taken[k], freeze_samples[0]
-            )
-            ));
-      check(narrow_around(jobs_seen[k], expected_centre(3, job_window[k])), $sformatf(
-            "channel 3: blocks %0d to %0d on the new window", jobs_seen[k].first_block, jobs_seen[k].last_block));
-    end
+    check_shared_window(n0);
 
     // The retry reuses the newer window at once
     if (retry) begin
