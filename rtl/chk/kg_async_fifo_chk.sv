@@ -156,61 +156,84 @@ module kg_async_fifo_chk #(
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
       rd_read |-> copy_flushes[read_count[LEVEL_W-2:0]] >= rd_oldest);
 
+  // Start the write side as in reset, as the flush proof does, so that neither check below is X in
+  // four-state runs before the first write edge
+  logic wr_reset_edge = 1'b1;
+
+  always_ff @(posedge wr_clk) wr_reset_edge <= !wr_rst_n;
+
   // Keep the clock ratio that the settling times assume while the write side is busy
   // The read edges are counted in the read domain and their count is looked at on each write edge.
-  // A reset clears the busy mark, since the bench may start these registers from random values.
+  // A period is checked when the write side is out of reset at both its edges and busy between them,
+  // so a clock that stops with the write side idle or in reset is not checked across the stop.
   int unsigned rd_edges;
   int unsigned wr_edge_mark;
-  logic        wr_period_busy;
 
   always_ff @(posedge rd_clk) rd_edges <= rd_edges + 1;
 
   always_ff @(posedge wr_clk) begin
-    if (wr_rst_n && wr_period_busy) begin
+    if (wr_rst_n && !wr_reset_edge && wr_busy) begin
       a_clock_ratio :
       assert (rd_edges - wr_edge_mark >= RD_EDGES_MIN && rd_edges - wr_edge_mark <= RD_EDGES_MAX)
       else $error("%0d read clock edges in one write clock period", rd_edges - wr_edge_mark);
     end
-    wr_edge_mark   <= rd_edges;
-    wr_period_busy <= wr_rst_n && wr_busy;
+    wr_edge_mark <= rd_edges;
   end
 
   // Check that the read side settles only after four write edges since its reset
   // The flush proof takes this in place of the read settling count, which gives it only while the
-  // write clock keeps its ratio to the read clock. A write clock that has not ticked since the reset
-  // is let through while the write side is idle or in reset, because that side then has no old
-  // echo in flight and shows the read side one unchanging state. The proof allows the same case.
+  // write clock keeps its ratio to the read clock. The read side may settle earlier while the write
+  // side is in reset at its last edge, because that side has cleared its synchronizer and raised its
+  // own request. It may also settle earlier when the write clock was stopped as the read reset ended,
+  // with the write side in reset or idle, because no old echo is then on its way. A stop is a write
+  // period longer than RD_EDGES_MAX read edges. The proof allows these cases and more.
   localparam int RD_SETTLE_WRITES = 4;
 
   int unsigned wr_ticks;
   int unsigned rd_reset_ticks;
-  logic        wr_stopped_quiet;
+  logic        rd_reset_quiet;
+  logic        rd_reset_stopped;
+  logic        rd_early_settle_allowed;
 
-  // Start the write side as in reset, as the flush proof does, so the stopped case is not X in
-  // four-state runs until the first write edge
-  logic        wr_reset_edge = 1'b1;
+  always_ff @(posedge wr_clk) wr_ticks <= wr_ticks + 1;
 
-  always_ff @(posedge wr_clk) begin
-    wr_ticks      <= wr_ticks + 1;
-    wr_reset_edge <= !wr_rst_n;
-  end
-
+  // Take the write side as it stands before a write edge in the same step, which then counts as
+  // one after the reset
   always_ff @(posedge rd_clk) begin
-    if (!rd_rst_n) rd_reset_ticks <= wr_ticks;
+    if (!rd_rst_n) begin
+      rd_reset_ticks   <= wr_ticks;
+      rd_reset_quiet   <= wr_reset_edge || !wr_busy;
+      rd_reset_stopped <= 1'b0;
+    end else if (wr_ticks == rd_reset_ticks && rd_edges - wr_edge_mark >= RD_EDGES_MAX) begin
+      rd_reset_stopped <= 1'b1;
+    end
   end
 
-  assign wr_stopped_quiet = wr_ticks == rd_reset_ticks && (wr_reset_edge || !wr_busy);
+  assign rd_early_settle_allowed = wr_reset_edge || (rd_reset_quiet && rd_reset_stopped);
 
   a_rd_settle_writes :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
-      $rose(rd_settled) && !wr_stopped_quiet |-> wr_ticks - rd_reset_ticks >= RD_SETTLE_WRITES)
+      $rose(rd_settled) && !rd_early_settle_allowed |-> wr_ticks - rd_reset_ticks >= RD_SETTLE_WRITES)
   else $error("read side settled %0d write clock edges after its reset", wr_ticks - rd_reset_ticks);
 
+  // Count settlings after four write edges, and early ones with none, in reset and after a restart
   c_rd_settle_writes :
-  cover property (@(posedge rd_clk) disable iff (!rd_rst_n) $rose(rd_settled) && !wr_stopped_quiet);
+  cover property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      $rose(rd_settled) && wr_ticks - rd_reset_ticks >= RD_SETTLE_WRITES);
 
   c_rd_settle_stopped :
-  cover property (@(posedge rd_clk) disable iff (!rd_rst_n) $rose(rd_settled) && wr_stopped_quiet);
+  cover property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      $rose(rd_settled) && rd_early_settle_allowed && wr_ticks == rd_reset_ticks);
+
+  c_rd_settle_reset_edges :
+  cover property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      $rose(rd_settled) && wr_reset_edge && wr_ticks != rd_reset_ticks &&
+      wr_ticks - rd_reset_ticks < RD_SETTLE_WRITES);
+
+  c_rd_settle_restart :
+  cover property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      $rose(rd_settled) && !wr_reset_edge && rd_early_settle_allowed && wr_ticks != rd_reset_ticks &&
+      wr_ticks - rd_reset_ticks < RD_SETTLE_WRITES);
 
   c_flush_done :
   cover property (@(posedge rd_clk) disable iff (!rd_rst_n) $fell(rd_busy));
