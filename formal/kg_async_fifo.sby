@@ -27,13 +27,14 @@ events: cutpoint kg_async_fifo_flush_formal/w:u_fifo.u_sync_to_read.late kg_asyn
 events: select -assert-count 2 t:$anyseq
 events: prep -top kg_async_fifo_flush_formal
 # Make each gated clock of the flush harness an enable of the global clock, and leave each settling
-# flag to the harness, whose assumptions say when it may rise
+# flag and each synchronizer's word of the previous edge to the harness
 events: flatten
 events: formalff -declockgate
 events: opt_expr -mux_undef
 events: opt_clean
 events: select -assert-none t:$dlatch
 events: cutpoint kg_async_fifo_flush_formal/w:u_fifo.rd_settled kg_async_fifo_flush_formal/w:u_fifo.wr_settled
+events: cutpoint kg_async_fifo_flush_formal/w:u_fifo.u_sync_to_write.d_before kg_async_fifo_flush_formal/w:u_fifo.u_sync_to_read.d_before
 
 [files]
 ../rtl/common/kg_sync_2ff.sv

@@ -50,11 +50,14 @@ module kg_async_fifo_flush_formal #(
   logic               watch_old = 1'b0;
   logic               watch_read = 1'b0;
   logic [EDGES_W-1:0] rd_edges = '0;
+  logic               rd_running = 1'b0;
   logic [LEVEL_W+2:0] write_word_before;
+  logic [LEVEL_W+2:0] read_word_before;
   logic [        2:0] rd_reset_writes = '0;
   logic [        2:0] wr_reset_writes = '0;
   logic [        2:0] rd_reset_reads = '0;
-  logic               rd_settled_stopped = 1'b0;
+  logic               wr_edge_out_of_reset = 1'b0;
+  logic               rd_settled_early = 1'b0;
   logic               wr_reset_edge = 1'b1;
 
   // Gate one global clock into the two FIFO clocks
@@ -93,49 +96,53 @@ module kg_async_fifo_flush_formal #(
 
   // Keep at least READ_EDGES read edges in every write clock period
   // A read edge in the step of a write edge belongs to the period that ends there, so it is not
-  // counted. The first period is free. No maximum is assumed, because only the read settling flag
-  // relies on one, and it is replaced below.
+  // counted. A period that starts before the first read edge is free, because the write clock may
+  // start before the read clock while both resets are held. No maximum is assumed, because only the
+  // read settling flag relies on one, and the script cuts it.
   always_comb begin
     assume (wr_tick || rd_tick);
-    if (wr_tick && wr_started) assume (rd_edges == EDGES_W'(READ_EDGES));
+    if (wr_tick && rd_running) assume (rd_edges == EDGES_W'(READ_EDGES));
   end
 
   always_ff @(posedge clock) begin
     if (wr_tick) rd_edges <= '0;
     else if (rd_tick && rd_edges != EDGES_W'(READ_EDGES)) rd_edges <= rd_edges + 1'b1;
+    if (wr_tick) rd_running <= rd_started || rd_tick;
   end
 
-  // Let each side settle only after enough write edges since its reset ended
-  // The script cuts both settling flags, and these assumptions put back what the counters give.
-  // WR_SETTLE counts write edges, so its assumption is exact. RD_SETTLE = 4 * RD_EDGES_MAX read
-  // edges hold four write edges while the clocks keep their ratio through the handshake, which
-  // kg_async_fifo_chk asserts (a_rd_settle_writes). A write edge in the step of a read reset edge
-  // is not counted.
-  // The read side may also settle with no write edge since its reset, when the write clock has
-  // stopped with the write side idle or in reset, but only after RD_SETTLE_READS read edges. It then
-  // stays settled until its next reset.
+  // Count edges since each side's reset
+  // A write edge in the step of a read reset edge counts as one after the reset, as in
+  // kg_async_fifo_chk, but its wr_rst_n is not looked at.
   always_ff @(posedge clock) begin
-    if (rd_tick && !rd_rst_n) rd_reset_writes <= '0;
+    if (rd_tick && !rd_rst_n) rd_reset_writes <= 3'(wr_tick);
     else if (wr_tick && rd_reset_writes != 3'(RD_SETTLE_WRITES)) rd_reset_writes <= rd_reset_writes + 1'b1;
-    if (wr_tick && !wr_rst_n) wr_reset_writes <= '0;
-    else if (wr_tick && wr_reset_writes != 3'(WR_SETTLE_WRITES)) wr_reset_writes <= wr_reset_writes + 1'b1;
-  end
-
-  always_ff @(posedge clock) begin
     if (rd_tick && !rd_rst_n) rd_reset_reads <= '0;
     else if (rd_tick && rd_reset_reads != 3'(RD_SETTLE_READS)) rd_reset_reads <= rd_reset_reads + 1'b1;
+    if (rd_tick && !rd_rst_n) wr_edge_out_of_reset <= 1'b0;
+    else if (wr_tick && wr_rst_n) wr_edge_out_of_reset <= 1'b1;
+    if (wr_tick && !wr_rst_n) wr_reset_writes <= '0;
+    else if (wr_tick && wr_reset_writes != 3'(WR_SETTLE_WRITES)) wr_reset_writes <= wr_reset_writes + 1'b1;
     if (wr_tick) wr_reset_edge <= !wr_rst_n;
-    if (rd_tick && !rd_rst_n) rd_settled_stopped <= 1'b0;
-    else if (u_fifo.rd_settled && rd_reset_writes == '0) rd_settled_stopped <= 1'b1;
+  end
+
+  // Let each settling flag rise no earlier than its side's rule allows
+  // The script cuts both flags. The write side settles after WR_SETTLE_WRITES write edges, as its
+  // count gives. The read side settles after RD_SETTLE_WRITES write edges, which
+  // kg_async_fifo_chk asserts of its count (a_rd_settle_writes). It may also settle after
+  // RD_SETTLE_READS read edges while no write edge since its reset has found wr_rst_n high and the
+  // write side is in reset at its last edge or idle, and it then stays settled until its next reset.
+  always_ff @(posedge clock) begin
+    if (rd_tick && !rd_rst_n) rd_settled_early <= 1'b0;
+    else if (u_fifo.rd_settled && rd_reset_writes != 3'(RD_SETTLE_WRITES)) rd_settled_early <= 1'b1;
   end
 
   always_comb begin
     if (u_fifo.rd_settled) begin
-      assume (rd_reset_writes == 3'(RD_SETTLE_WRITES) || rd_settled_stopped ||
-              (rd_reset_writes == '0 && rd_reset_reads == 3'(RD_SETTLE_READS) &&
+      assume (rd_reset_writes == 3'(RD_SETTLE_WRITES) || rd_settled_early ||
+              (!wr_edge_out_of_reset && rd_reset_reads == 3'(RD_SETTLE_READS) &&
                (wr_reset_edge || !u_fifo.wr_busy)));
     end
-    if (rd_settled_stopped) assume (u_fifo.rd_settled);
+    if (rd_settled_early) assume (u_fifo.rd_settled);
     if (u_fifo.wr_settled) assume (wr_reset_writes == 3'(WR_SETTLE_WRITES));
   end
 
@@ -149,16 +156,20 @@ module kg_async_fifo_flush_formal #(
     if (!wr_started || !rd_started) assume (!wr_rst_n && !rd_rst_n);
   end
 
-  // Keep each late bit of the word sent to the write side within one read clock period
-  // A late bit takes its value of the previous write edge, which must also be its value now or just
-  // before the latest read edge. A late bit of the other word is at most one read edge late anyway.
+  // Take a late synchronizer bit from before the latest edge of the sending clock
+  // The script cuts each synchronizer's word of the previous edge, which a reset would clear, and it
+  // is set here instead. Bits of one word reach the synchronizer within one read clock period of each
+  // other, and the write clock rises at most once between two read edges. A late bit to the write
+  // side is therefore the word before the latest read edge, and a late bit to the read side the word
+  // at the previous read edge.
   always_ff @(posedge rd_clk) begin
     write_word_before <= {u_fifo.rd_gray, u_fifo.rd_flushing, u_fifo.rd_request, u_fifo.rd_peer_request};
+    read_word_before  <= {u_fifo.wr_gray, u_fifo.wr_request, u_fifo.wr_peer_request, u_fifo.wr_overflow_toggle};
   end
 
   always_comb begin
-    assume ((u_fifo.u_sync_to_write.late & (u_fifo.u_sync_to_write.d_before ^ u_fifo.u_sync_to_write.d) &
-             (u_fifo.u_sync_to_write.d_before ^ write_word_before)) == '0);
+    assume (u_fifo.u_sync_to_write.d_before == write_word_before);
+    assume (u_fifo.u_sync_to_read.d_before == read_word_before);
   end
 
   // Mark the followed write with a one and every other write with a zero
@@ -256,15 +267,45 @@ module kg_async_fifo_flush_formal #(
     end
   end
 
-  // Reach settlings with the write clock stopped, and a read after one
+  // Reach early settlings and a read after one
+  // A settling after write edges in reset needs one such edge after the step of the read reset edge,
+  // and a write edge in that step must also find wr_rst_n low.
   if (CHECK_REACH) begin : g_reach
+    logic settle_fresh;
+    logic settle_reset_edges;
+    logic wr_edges_in_reset = 1'b0;
+    logic wr_edge_after_reset = 1'b0;
+    logic settled_stopped = 1'b0;
+    logic settled_after_reset_edges = 1'b0;
+
+    assign settle_fresh = rd_started && wr_started && rd_tick && rd_rst_n && u_fifo.rd_settled && !rd_settled_early;
+    assign settle_reset_edges = settle_fresh && wr_edges_in_reset && wr_edge_after_reset &&
+        rd_reset_writes != 3'(RD_SETTLE_WRITES);
+
+    always_ff @(posedge clock) begin
+      if (rd_tick && !rd_rst_n) wr_edges_in_reset <= !(wr_tick && wr_rst_n);
+      else if (wr_tick && wr_rst_n) wr_edges_in_reset <= 1'b0;
+      if (rd_tick && !rd_rst_n) wr_edge_after_reset <= 1'b0;
+      else if (wr_tick) wr_edge_after_reset <= 1'b1;
+
+      if (rd_tick && !rd_rst_n) begin
+        settled_stopped           <= 1'b0;
+        settled_after_reset_edges <= 1'b0;
+      end else begin
+        if (settle_fresh && rd_reset_writes == '0) settled_stopped <= 1'b1;
+        if (settle_reset_edges) settled_after_reset_edges <= 1'b1;
+      end
+    end
+
     always_comb begin
-      if (rd_started && wr_started && rd_tick && u_fifo.rd_settled && !rd_settled_stopped && rd_reset_writes == '0) begin
+      if (settle_fresh && rd_reset_writes == '0) begin
         c_settle_stopped_idle : cover (!wr_reset_edge);
         c_settle_stopped_reset : cover (wr_reset_edge);
       end
-      if (rd_started && wr_started && rd_settled_stopped && rd_tick && read && rd_data) begin
-        c_stopped_read : cover (1'b1);
+      c_settle_reset_edges : cover (settle_reset_edges);
+      if (rd_started && wr_started && rd_tick && read && rd_data) begin
+        c_stopped_read : cover (settled_stopped);
+        c_reset_edges_read : cover (settled_after_reset_edges);
       end
     end
   end
