@@ -56,7 +56,7 @@ module kg_async_fifo_flush_formal #(
   logic [        2:0] rd_reset_writes = '0;
   logic [        2:0] wr_reset_writes = '0;
   logic [        2:0] rd_reset_reads = '0;
-  logic               wr_edge_out_of_reset = 1'b0;
+  logic               rd_reset_quiet = 1'b0;
   logic               rd_settled_early = 1'b0;
   logic               wr_reset_edge = 1'b1;
 
@@ -112,14 +112,13 @@ module kg_async_fifo_flush_formal #(
 
   // Count edges since each side's reset
   // A write edge in the step of a read reset edge counts as one after the reset, as in
-  // kg_async_fifo_chk, but its wr_rst_n is not looked at.
+  // kg_async_fifo_chk, and the write side's state is taken from before it.
   always_ff @(posedge clock) begin
     if (rd_tick && !rd_rst_n) rd_reset_writes <= 3'(wr_tick);
     else if (wr_tick && rd_reset_writes != 3'(RD_SETTLE_WRITES)) rd_reset_writes <= rd_reset_writes + 1'b1;
     if (rd_tick && !rd_rst_n) rd_reset_reads <= '0;
     else if (rd_tick && rd_reset_reads != 3'(RD_SETTLE_READS)) rd_reset_reads <= rd_reset_reads + 1'b1;
-    if (rd_tick && !rd_rst_n) wr_edge_out_of_reset <= 1'b0;
-    else if (wr_tick && wr_rst_n) wr_edge_out_of_reset <= 1'b1;
+    if (rd_tick && !rd_rst_n) rd_reset_quiet <= wr_reset_edge || !u_fifo.wr_busy;
     if (wr_tick && !wr_rst_n) wr_reset_writes <= '0;
     else if (wr_tick && wr_reset_writes != 3'(WR_SETTLE_WRITES)) wr_reset_writes <= wr_reset_writes + 1'b1;
     if (wr_tick) wr_reset_edge <= !wr_rst_n;
@@ -129,8 +128,9 @@ module kg_async_fifo_flush_formal #(
   // The script cuts both flags. The write side settles after WR_SETTLE_WRITES write edges, as its
   // count gives. The read side settles after RD_SETTLE_WRITES write edges, which
   // kg_async_fifo_chk asserts of its count (a_rd_settle_writes). It may also settle after
-  // RD_SETTLE_READS read edges while no write edge since its reset has found wr_rst_n high and the
-  // write side is in reset at its last edge or idle, and it then stays settled until its next reset.
+  // RD_SETTLE_READS read edges while the write side is in reset at its last edge, or when the write
+  // side was in reset at its last edge or idle as the read reset ended, whatever write edges follow.
+  // It then stays settled until its next reset.
   always_ff @(posedge clock) begin
     if (rd_tick && !rd_rst_n) rd_settled_early <= 1'b0;
     else if (u_fifo.rd_settled && rd_reset_writes != 3'(RD_SETTLE_WRITES)) rd_settled_early <= 1'b1;
@@ -139,8 +139,7 @@ module kg_async_fifo_flush_formal #(
   always_comb begin
     if (u_fifo.rd_settled) begin
       assume (rd_reset_writes == 3'(RD_SETTLE_WRITES) || rd_settled_early ||
-              (!wr_edge_out_of_reset && rd_reset_reads == 3'(RD_SETTLE_READS) &&
-               (wr_reset_edge || !u_fifo.wr_busy)));
+              (rd_reset_reads == 3'(RD_SETTLE_READS) && (wr_reset_edge || rd_reset_quiet)));
     end
     if (rd_settled_early) assume (u_fifo.rd_settled);
     if (u_fifo.wr_settled) assume (wr_reset_writes == 3'(WR_SETTLE_WRITES));
@@ -269,7 +268,8 @@ module kg_async_fifo_flush_formal #(
 
   // Reach early settlings and a read after one
   // A settling after write edges in reset needs one such edge after the step of the read reset edge,
-  // and a write edge in that step must also find wr_rst_n low.
+  // and a write edge in that step must also find wr_rst_n low. A settling after a restart follows
+  // write edges out of reset.
   if (CHECK_REACH) begin : g_reach
     logic settle_fresh;
     logic settle_reset_edges;
@@ -277,10 +277,14 @@ module kg_async_fifo_flush_formal #(
     logic wr_edge_after_reset = 1'b0;
     logic settled_stopped = 1'b0;
     logic settled_after_reset_edges = 1'b0;
+    logic settle_restart;
+    logic settled_after_restart = 1'b0;
 
     assign settle_fresh = rd_started && wr_started && rd_tick && rd_rst_n && u_fifo.rd_settled && !rd_settled_early;
     assign settle_reset_edges = settle_fresh && wr_edges_in_reset && wr_edge_after_reset &&
         rd_reset_writes != 3'(RD_SETTLE_WRITES);
+    assign settle_restart = settle_fresh && !wr_edges_in_reset && !wr_reset_edge &&
+        rd_reset_writes != '0 && rd_reset_writes != 3'(RD_SETTLE_WRITES);
 
     always_ff @(posedge clock) begin
       if (rd_tick && !rd_rst_n) wr_edges_in_reset <= !(wr_tick && wr_rst_n);
@@ -291,9 +295,11 @@ module kg_async_fifo_flush_formal #(
       if (rd_tick && !rd_rst_n) begin
         settled_stopped           <= 1'b0;
         settled_after_reset_edges <= 1'b0;
+        settled_after_restart     <= 1'b0;
       end else begin
         if (settle_fresh && rd_reset_writes == '0) settled_stopped <= 1'b1;
         if (settle_reset_edges) settled_after_reset_edges <= 1'b1;
+        if (settle_restart) settled_after_restart <= 1'b1;
       end
     end
 
@@ -303,9 +309,11 @@ module kg_async_fifo_flush_formal #(
         c_settle_stopped_reset : cover (wr_reset_edge);
       end
       c_settle_reset_edges : cover (settle_reset_edges);
+      c_settle_restart : cover (settle_restart);
       if (rd_started && wr_started && rd_tick && read && rd_data) begin
         c_stopped_read : cover (settled_stopped);
         c_reset_edges_read : cover (settled_after_reset_edges);
+        c_restart_read : cover (settled_after_restart);
       end
     end
   end
