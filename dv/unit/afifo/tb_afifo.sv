@@ -379,11 +379,12 @@ module tb_afifo;
 
   `include "afifo_reset_skew.svh"
   `include "afifo_stopped_clock.svh"
+  `include "afifo_reset_held_stop.svh"
 
   // Stop when +test names no test of this testbench
   initial begin
     case (kg_tb_test_pkg::test_name())
-      "afifo_reset_skew", "afifo_stopped_clock":
+      "afifo_reset_skew", "afifo_stopped_clock", "afifo_reset_held_stop":
       ;
       default: $fatal(1, "tb_afifo: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase

@@ -11,3 +11,7 @@ afifo_reset_skew_SEEDS := amber birch
 TESTS += afifo_stopped_clock
 afifo_stopped_clock_BENCH := afifo
 afifo_stopped_clock_SEEDS := amber birch
+
+TESTS += afifo_reset_held_stop
+afifo_reset_held_stop_BENCH := afifo
+afifo_reset_held_stop_SEEDS := amber birch
