@@ -377,6 +377,7 @@ module tb_afifo;
     #1;
   endtask
 
+  `include "afifo_restart_settling.svh"
   `include "afifo_reset_skew.svh"
   `include "afifo_stopped_clock.svh"
   `include "afifo_reset_held_stop.svh"
@@ -385,6 +386,8 @@ module tb_afifo;
   initial begin
     case (kg_tb_test_pkg::test_name())
       "afifo_reset_skew", "afifo_stopped_clock", "afifo_reset_held_stop":
+      ;
+      "afifo_restart_settling":
       ;
       default: $fatal(1, "tb_afifo: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase

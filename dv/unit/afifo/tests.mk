@@ -8,6 +8,10 @@ TESTS += afifo_reset_skew
 afifo_reset_skew_BENCH := afifo
 afifo_reset_skew_SEEDS := amber birch
 
+TESTS += afifo_restart_settling
+afifo_restart_settling_BENCH := afifo
+afifo_restart_settling_SEEDS := amber birch
+
 TESTS += afifo_stopped_clock
 afifo_stopped_clock_BENCH := afifo
 afifo_stopped_clock_SEEDS := amber birch
