@@ -88,6 +88,13 @@ Tests
        lateness on both words. The read side stays busy until the clock runs again, no sample from
        before the reset is delivered, order holds, and the first sample delivered is taken within 12
        sample cycles of the restart
+   * - ``afifo_reset_held_stop``
+     - The sample FIFO alone, with the write reset held while the write clock rises one to three times
+       after the read reset is released and then stops, also from power-up with both clocks running.
+       The write reset is released during the stop or after the restart, also with random lateness on
+       both words. The read side stays busy through the stop, no sample from before the reset is
+       delivered, order holds, and the first sample delivered is taken within FIGURE-TBD sample
+       cycles of the restart or of the write reset's release, whichever is later
    * - ``fe_realign``
      - Antenna 0 reset re-pairing antenna 1, realignment events and counts
    * - ``fe_rate_offset``
@@ -407,6 +414,11 @@ Tests
        search through the interference
    * - ``top_reset``
      - Each clock domain's reset alone in mid-traffic, with an access in the first cycle after each
+   * - ``top_ant1_unused`` (survey)
+     - Antenna 1 left unused from power-up, its reset held and its clock stopped after one to three
+       rises following the release of the core reset, then a core reset in mid-run with an access in
+       the first cycle after it. Antenna 0 keeps time at the rated rate, antenna 1 never pairs and
+       delivers no sample, no error is counted and no assertion fails
    * - ``top_random_init``
      - The tops started from a random state
    * - ``top_lock`` (long)
@@ -577,6 +589,9 @@ Invariants and corner cases
      - ``afifo_reset_skew``, ``kg_async_fifo_flush``
    * - A core reset while a sample clock is stopped, on an idle FIFO or in an antenna reset
      - ``afifo_stopped_clock``, ``kg_async_fifo_flush``
+   * - A sample clock that rises one or more times after a core reset with its antenna reset held,
+       then stops, also at power-up and with antenna 1 unused
+     - ``afifo_reset_held_stop``, ``top_ant1_unused``, ``kg_async_fifo_flush``
    * - A measurement schedule cleared with an epoch armed or far ahead, and set again
      - ``meas_realign``, ``top_meas_realign``
    * - A measurement schedule across the wrap of the sample count
@@ -1225,21 +1240,24 @@ proof, so the induction proves them together with ``a_dump_order``.
        period, resets of both sides and read flushes started in any cycle, any bit of either
        synchronizer word taken one edge late in any step, settling flags free once the other clock has
        ticked four times (read side) or three times (write side) since the side's reset, and the read
-       side's also after four read edges with no write edge while the write side is idle or in reset
+       side's also after four read edges when no write edge since its reset has found the write reset
+       released and the write side is idle or was in reset at its last edge
      - A followed write is read only in its place (``a_watch_place``), once (``a_watch_once``), never
        after a flush that follows it on both sides (``a_watch_not_old``), and is there when its place
        is read before such a flush (``a_watch_present``). A sample offered in a reset cycle is never
        stored or read (``a_marked_slot``, ``a_watch_taken``). The read side is never ahead of the write
        side (``a_read_behind``) and its level never exceeds the depth (``a_level_bound``)
      - unbounded (PDR)
-     - pass, 174 s
+     - FIGURE-TBD
    * - ``kg_async_fifo_flush_reach``
      - The flush proof's harness
-     - The read side settles with the write clock stopped and the write side idle
-       (``c_settle_stopped_idle``) or in reset (``c_settle_stopped_reset``), and the followed write is
-       read after such a settling (``c_stopped_read``)
+     - The read side settles early with no write edge since its reset and the write side idle
+       (``c_settle_stopped_idle``) or in reset (``c_settle_stopped_reset``), or after one or more
+       write edges since its reset, all in reset (``c_settle_reset_edges``). The followed write is
+       read after an early settling (``c_stopped_read``), also after one that came after write edges
+       in reset (``c_reset_edges_read``)
      - cover, 40 steps
-     - reached at steps 23, 5 and 26, 2.9 s
+     - FIGURE-TBD
    * - ``kg_rr_pick_width3``, ``_width5``, ``_width8``
      - ``kg_codegen_rr_pick`` with the code generator's pointer rule, 3, 5 and 8 requesters
      - A held request waits fewer than WIDTH cycles of an open port (``a_wait_bound``), and only a
@@ -1357,9 +1375,9 @@ run under heavier load. ``kg_dump_queue_order_survey`` had 4 events per lane que
 s), and its row comes from a later run of the dump queue's proofs alone, at 16 events, in which the
 lite order proof took 27.1 s. A last run of all 22 proofs with it, at the same load, passed in 491 s
 of wall time and 478 s of processor time (8.0 minutes), with 104.5 s for the flush proof and 147.0 s
-for ``kg_dump_queue_order_survey``. The rows of ``kg_async_fifo_flush`` and
-``kg_async_fifo_flush_reach`` come from a later run of the FIFO's three tasks alone, after the
-stopped write clock was added to the harness.
+for ``kg_dump_queue_order_survey``. These runs had an earlier flush harness, and the rows of
+``kg_async_fifo_flush`` and ``kg_async_fifo_flush_reach`` come from a later run of those two tasks
+alone on the present one.
 
 The channel manager's rows come from a run of ``formal/run.sh`` after the shared reacquisition window
 was added. With that change, the owner, wait and release proofs first failed at step 10. A channel
@@ -1420,9 +1438,11 @@ side's flag rise only after four write edges since the read reset ended and the 
 after three write edges since the write reset ended. The FIFO instance is then the same for both
 builds, whose FIFOs differ only in their settling counts, and the checker assertion
 ``a_rd_settle_writes`` shows in every simulation that the read side's real count gives its four
-write edges. The harness also lets the read side's flag rise with no write edge since the read
-reset, after four read edges, while the write side is idle or in reset, which is the stopped sample
-clock of the specification. The proof depends on the minimum clock ratio. With the
+write edges. The harness also lets the read side's flag rise after four read edges when no write
+edge since the read reset has found the write reset released and the write side is idle or was in
+reset at its last edge. This is the stopped sample clock of the specification, on an idle FIFO or
+with its write side held in reset, also when the clock rises in that reset before it stops. The
+proof depends on the minimum clock ratio. With the
 flags cut and one read edge allowed in a write period, a BMC run of the same harness failed
 ``a_read_behind`` at step 20, and with free clocks ``a_watch_not_old`` failed at step 13. The harness follows one write, marked
 as the only one in the stream, and counts writes and reads since each side last left a handshake. The
@@ -1485,23 +1505,34 @@ hole, because ``afifo_reset_skew`` passed on the RTL without the extra busy cycl
 makes each acknowledgment answer the request it is taken for, which the architecture asks of the
 handshake.
 
-A sample clock may stop while its FIFO is idle. A core reset in the stop then lets the read side
-settle after its read edges alone, and the write side, frozen, shows it one state that no old echo
-can change. A write side held in reset has cleared its synchronizers and has no echo either.
-``a_rd_settle_writes`` therefore checks its four write edges only when the write clock has ticked
-since the read reset or the write side is busy outside a reset. The flush proof with that exception
-took 174 s, and ``kg_async_fifo_flush_reach`` shows that the exception is taken. Without the
-condition on the write side the proof failed ``a_level_bound`` at step 32. The write clock stopped in
-the write side's own handshake, the read side took the old echo as its answer, and after the
-restart the write side left its handshake on the hole that the core reset had cut into the
-acknowledgment, wrote a word and cleared its pointer under the read side when the acknowledgment
-came back. With the earlier assertion, which counted write edges in every case,
-``afifo_stopped_clock`` passed its own checks in the simulator but failed ``a_rd_settle_writes``
-12,773 to 13,016 times in each of its four runs. With the exception it passes, and in a copy of the
-FIFO whose read side settles after 2 * ``RD_EDGES_MAX`` read edges, ``afifo_reset_skew`` fails
-``a_rd_settle_writes`` 138 times in survey on ``amber``. The cover points ``c_rd_settle_writes``
-and ``c_rd_settle_stopped`` count the settlings checked and the ones let through (131 to 143 and
-none in each Verilator run of ``afifo_reset_skew``, 1 and 64 in each of ``afifo_stopped_clock``).
+A sample clock may stop while its FIFO is idle or its write side is held in reset, and a core reset
+can come during the stop. The read side then settles after its read edges alone. An idle write side
+whose clock has stopped shows the read side one state that no old echo can change. A write side that
+has sampled its reset at every edge since the read reset has cleared its synchronizer to the write
+side, so it echoes no request from before that reset, and its own request keeps the read side busy
+until it leaves reset and completes its handshake. ``a_rd_settle_writes`` therefore checks its four
+write edges except when no write edge since the read reset has found ``wr_rst_n`` high and the write
+side is idle or was in reset at its last edge. ``c_rd_settle_writes`` counts the settlings checked,
+and ``c_rd_settle_stopped`` and ``c_rd_settle_reset_edges`` count those let through, the second only
+those after one or more write edges since the reset, all in reset.
+
+The condition on the write side is needed. An earlier harness whose exception asked only for no
+write edge since the read reset failed ``a_level_bound`` at step 32. The write clock stopped in the
+write side's own handshake, the read side took the old echo as its answer, and after the restart the
+write side left its handshake on the hole that the core reset had cut into the acknowledgment, wrote
+a word and cleared its pointer under the read side when the acknowledgment came back. On the present
+harness the proof without that condition gives FIGURE-TBD, and with the read side's flag also let
+rise after one to three write edges that found ``wr_rst_n`` high it gives FIGURE-TBD.
+
+In the simulator, ``afifo_stopped_clock`` passed its own checks but failed ``a_rd_settle_writes``
+12,773 to 13,016 times in each of its four runs with an assertion that counted write edges in every
+case. With the earlier exception, which let the read side settle early only when the write clock had
+not risen since the read reset, ``afifo_reset_held_stop`` gave FIGURE-TBD and ``top_ant1_unused``
+FIGURE-TBD. With the present exception these three tests give FIGURE-TBD. In a copy of the FIFO
+whose read side settles after 2 * ``RD_EDGES_MAX`` read edges, ``afifo_reset_skew`` failed
+``a_rd_settle_writes`` 138 times in survey on ``amber`` with the earlier exception, and gives
+FIGURE-TBD with the present one. The counts of the three cover points are FIGURE-TBD in each
+Verilator run of ``afifo_reset_skew``, ``afifo_stopped_clock`` and ``afifo_reset_held_stop``.
 
 The acquisition control proof drives ``kg_acq_ctrl`` and ``kg_acq_snapshot`` together, with jobs,
 samples, hints, the array's handshakes and the engine's enable free, so the freeze and the capture
@@ -1608,7 +1639,8 @@ guarantees in simulation:
    * - ``kg_async_fifo`` (``_flush``)
      - Both resets are held until each side has seen a clock edge. Every write clock period after
        the first holds at least two read clock edges. The read side settles after four write edges
-       since its reset, or with none while the write side is idle or in reset
+       since its reset, or earlier when no write edge since its reset has found the write reset
+       released and the write side is idle or was in reset at its last edge
      - ``a_clock_ratio`` for the clock relation at the front end's counts, which are within the
        proof's, in every write period that starts while the write side is busy, and
        ``a_rd_settle_writes`` for the settling. The power-up rule is the integrator's and is not
@@ -3277,6 +3309,9 @@ The cover points of the plan are placed in these checkers:
        ``g_second.c_antenna_1_reset_alone``
    * - A one-cycle core reset
      - ``kg_sample_front_chk``: ``c_core_reset_one_cycle``
+   * - A sample FIFO's read side settling early after write edges since its reset, all in reset
+     - ``kg_async_fifo_chk``: ``c_rd_settle_reset_edges`` (FIGURE-TBD hits in the Verilator runs of
+       ``afifo_reset_held_stop``)
    * - FIFO overflow and underrun
      - ``kg_sample_front_chk``: ``c_antenna_0_overflow``, ``g_second.c_antenna_1_overflow``,
        ``kg_frontend_chk``: ``g_pairing.c_underrun``

@@ -202,12 +202,15 @@ sample clocks are frequency-locked to the core clock, so this holds, and
 ``kg_async_fifo_chk`` asserts it (``a_clock_ratio``) in every write period
 that starts while the write side is busy. It also asserts that the read side
 settles only after four ``wr_clk`` edges since its reset
-(``a_rd_settle_writes``), except when ``wr_clk`` has not risen since that reset
-and the write side is idle or in reset, because no old echo is then on its way.
+(``a_rd_settle_writes``), except when no ``wr_clk`` edge since that reset has
+found ``wr_rst_n`` high and the write side is idle or was in reset at its last
+edge, because such a write side has no echo of an earlier request on its way.
 A sample clock may stop while its FIFO is idle or its write side is held in
-reset. A core reset during the stop keeps the core side busy until the clock
-runs again, and the restart bounds below then count from the first ``wr_clk``
-edge after the restart.
+reset. The survey build may leave antenna 1 unused with ``ant1_rst_n`` held
+low, and its clock may then stop at any point of that reset. A core reset
+during the stop keeps the core side busy until the clock runs again, and the
+restart bounds below then count from the first ``wr_clk`` edge after the
+restart.
 
 A side clears its pointer one clock edge after its request or flush flag
 rises, so the first cycle of a reset leaves the pointer as it was, and a
