@@ -30,6 +30,7 @@ module kg_antenna_source
   longint phase_ps;
   int jitter_ps;
   longint edge_count;
+  int rises_left = -1;
   logic [7:0] history[HISTORY_DEPTH];
 
   // Configure the clock before time zero ends
@@ -39,6 +40,16 @@ module kg_antenna_source
     jitter_ps = jitter;
     jitter_random = new(seed ^ 64'(ANTENNA + 17));
     quantizer = new(REAL_IF, source.noise_rms);
+  endfunction
+
+  // Hold the clock low after count more rising edges. The edges keep their place on the locked grid, so a
+  // restarted clock stays in phase with the core
+  function automatic void stop_after(int count);
+    rises_left = count;
+  endfunction
+
+  function automatic void restart();
+    rises_left = -1;
   endfunction
 
   function automatic logic [7:0] sent(longint k);
@@ -79,7 +90,8 @@ module kg_antenna_source
       ideal  = phase_ps + edge_count * PERIOD_PS;
       target = ideal + ((jitter_ps > 0) ? longint'(jitter_random.range(-jitter_ps, jitter_ps)) : 0);
       if (target > $time) #(target - $time);
-      clk = 1'b1;
+      if (rises_left != 0) clk = 1'b1;
+      if (rises_left > 0) rises_left--;
       #(PERIOD_PS / 2);
       clk = 1'b0;
       edge_count++;

@@ -54,6 +54,7 @@ module tb_top;
   `include "top_meas_realign.svh"
   `include "top_raw_zero.svh"
   `include "top_event_empty.svh"
+  `include "top_ant1_unused.svh"
 
   // Stop when +test names no test of this testbench
   initial begin
@@ -105,7 +106,8 @@ module tb_top;
       "top_notch_antenna",
       "top_meas_realign",
       "top_raw_zero",
-      "top_event_empty":
+      "top_event_empty",
+      "top_ant1_unused":
       ;
       default: $fatal(1, "tb_top: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase

@@ -3,10 +3,10 @@ top_FILES := dv/tb/top.f
 top_TOP := tb_top
 top_BUILDS := survey lite
 top_RANDOM_INIT := kg_tb_dut
-# Verilator runs the top level in lite in make test. In survey it runs there only the notch tests of features that
-# lite lacks (pulses above the gain loop's level, a second antenna, a CW at 20 dB), each through its own
-# <test>_CI_BUILDS_verilator. These cost the survey build (17 minutes of processor time) and 23 minutes of runs, and
-# the other survey runs go to make test-long to keep make test within its processor-time budget
+# Verilator runs the top level in lite in make test. In survey it runs there only the tests of features that lite
+# lacks (pulses above the gain loop's level, a second antenna, a CW at 20 dB, an unused antenna 1), each through its
+# own <test>_CI_BUILDS_verilator. These cost the survey build (17 minutes of processor time) and 27 minutes of runs,
+# and the other survey runs go to make test-long to keep make test within its processor-time budget
 top_CI_BUILDS_verilator := lite
 
 TESTS += top_smoke
@@ -313,3 +313,13 @@ top_raw_zero_SEEDS := amber birch
 TESTS += top_event_empty
 top_event_empty_BENCH := top
 top_event_empty_SEEDS := amber birch
+
+# Survey start-ups with antenna 1 held in reset and its clock stopped after one to three rises, then 3 ms of
+# signal and a core reset during the stop
+TESTS += top_ant1_unused
+top_ant1_unused_BENCH := top
+top_ant1_unused_BUILDS := survey
+top_ant1_unused_SEEDS := amber birch
+top_ant1_unused_CI_BUILDS_verilator := survey
+# Verilator runs birch in make test-long, at four minutes a run
+top_ant1_unused_CI_SEEDS_verilator := amber
