@@ -93,8 +93,15 @@ Tests
        after the read reset is released and then stops, also from power-up with both clocks running.
        The write reset is released during the stop or after the restart, also with random lateness on
        both words. The read side stays busy through the stop, no sample from before the reset is
-       delivered, order holds, and the first sample delivered is taken within FIGURE-TBD sample
-       cycles of the restart or of the write reset's release, whichever is later
+       delivered, order holds, and the first sample delivered is taken within 12 sample cycles of
+       the restart or of the write reset's release, whichever is later
+   * - ``afifo_restart_settling``
+     - The sample FIFO alone, with a read reset while the write clock is stopped on an idle FIFO or in
+       a write reset, and the clock restarting so that one to three write edges fall before the read
+       side's settling time ends, also with stops that begin just before the read reset and with
+       random lateness on both words. The write reset is released before the restart or one or two
+       edges after it. The read side stays busy until the write side answers, no sample from before
+       the reset is delivered, order holds, and samples flow again within 12 sample cycles
    * - ``fe_realign``
      - Antenna 0 reset re-pairing antenna 1, realignment events and counts
    * - ``fe_rate_offset``
@@ -592,6 +599,8 @@ Invariants and corner cases
    * - A sample clock that rises one or more times after a core reset with its antenna reset held,
        then stops, also at power-up and with antenna 1 unused
      - ``afifo_reset_held_stop``, ``top_ant1_unused``, ``kg_async_fifo_flush``
+   * - A sample clock that restarts inside the core side's settling time after a core reset in a stop
+     - ``afifo_restart_settling``, ``kg_async_fifo_flush``
    * - A measurement schedule cleared with an epoch armed or far ahead, and set again
      - ``meas_realign``, ``top_meas_realign``
    * - A measurement schedule across the wrap of the sample count
@@ -723,9 +732,10 @@ line, a coverage shortfall that is not registered, a mutant that survives and is
 ``dv/mutants/open.tsv``, and a proof that does not pass. It runs with an empty ``HOME``.
 
 ``make test`` runs every test that is not long in both builds in the simulator. Under Verilator it
-runs the unit tests in lite (the front end's in survey too), the acquisition engine's in the reduced
-build and the top-level tests in lite, and in survey the three notch tests of cases that only the survey
-build has: ``top_notch_cw_20``, ``top_notch_pulses`` (pulses above the gain loop's level) and
+runs the unit tests in lite (the front end's and the sample FIFO's in survey too), the acquisition
+engine's in the reduced build and the top-level tests in lite, in survey ``top_ant1_unused`` on
+``amber`` (antenna 1 unused, which only the survey build has), and in survey the three notch tests of
+cases that only the survey build has: ``top_notch_cw_20``, ``top_notch_pulses`` (pulses above the gain loop's level) and
 ``top_notch_antenna`` (a second antenna), the last with ``+overlap_capture``, which counts its 10 ms
 capture from antenna 0's last notch event so that it overlaps the antenna move (4.6 M cycles against
 6.5 M, with every kind of check, 168 checks against 222). The Verilator runs below are left to ``make test-long``, because
@@ -1237,27 +1247,29 @@ proof, so the induction proves them together with ``a_dump_order``.
      - pass, 46.1 s
    * - ``kg_async_fifo_flush``
      - ``kg_async_fifo``, 1 bit wide, depth 4, two clocks with at least two read edges in every write
-       period, resets of both sides and read flushes started in any cycle, any bit of either
-       synchronizer word taken one edge late in any step, settling flags free once the other clock has
-       ticked four times (read side) or three times (write side) since the side's reset, and the read
-       side's also after four read edges when no write edge since its reset has found the write reset
-       released and the write side is idle or was in reset at its last edge
+       period that starts after the first read edge, resets of both sides and read flushes started in
+       any cycle, any bit of either synchronizer word taken from before the latest edge of the sending
+       clock in any step, settling flags free once the other clock has ticked four times (read side)
+       or three times (write side) since the side's reset, and the read side's also after four read
+       edges while the write side is in reset at its last edge, or when it was in reset at its last
+       edge or idle as the read reset ended
      - A followed write is read only in its place (``a_watch_place``), once (``a_watch_once``), never
        after a flush that follows it on both sides (``a_watch_not_old``), and is there when its place
        is read before such a flush (``a_watch_present``). A sample offered in a reset cycle is never
        stored or read (``a_marked_slot``, ``a_watch_taken``). The read side is never ahead of the write
        side (``a_read_behind``) and its level never exceeds the depth (``a_level_bound``)
      - unbounded (PDR)
-     - FIGURE-TBD
+     - pass, 124.3 s
    * - ``kg_async_fifo_flush_reach``
      - The flush proof's harness
      - The read side settles early with no write edge since its reset and the write side idle
-       (``c_settle_stopped_idle``) or in reset (``c_settle_stopped_reset``), or after one or more
-       write edges since its reset, all in reset (``c_settle_reset_edges``). The followed write is
-       read after an early settling (``c_stopped_read``), also after one that came after write edges
-       in reset (``c_reset_edges_read``)
+       (``c_settle_stopped_idle``) or in reset (``c_settle_stopped_reset``), after one or more write
+       edges since its reset, all in reset (``c_settle_reset_edges``), or after write edges out of
+       reset that follow a read reset with the write side idle or in reset (``c_settle_restart``).
+       The followed write is read after each kind of early settling (``c_stopped_read``,
+       ``c_reset_edges_read``, ``c_restart_read``)
      - cover, 40 steps
-     - FIGURE-TBD
+     - pass, 5.1 s, steps 19, 6, 5, 5, 27, 27 and 23
    * - ``kg_rr_pick_width3``, ``_width5``, ``_width8``
      - ``kg_codegen_rr_pick`` with the code generator's pointer rule, 3, 5 and 8 requesters
      - A held request waits fewer than WIDTH cycles of an open port (``a_wait_bound``), and only a
@@ -1423,25 +1435,28 @@ a sequence of such events, and the model has none of the clock waveforms and sam
 register that the two-clock mode of the prover adds. The harness counts the read edges since the last
 write edge and assumes at least two of them in every write period, without a maximum, so the proof
 holds for both builds' clocks (6 to 10 read edges in survey, 15 to 25 in lite). A read edge in the
-step of a write edge is not counted, which only narrows the clocks allowed. The first write period
-is free, and both resets are held until
-each side has seen an edge. After that, a reset of either side or a read flush can start in any
+step of a write edge is not counted, which only narrows the clocks allowed. A write period that
+starts before the first read edge is free, so the write clock may start first, and both resets are
+held until each side has seen an edge. After that, a reset of either side or a read flush can start in any
 cycle, also inside a handshake or in its tail, and last for any time, so the proof covers any number
 of handshakes from either side in any order.
 
 Each synchronizer is replaced by a model (``formal/kg_sync_2ff_skew.sv``) whose first stage takes
-any bit at its value of the previous edge when a free word chooses it, which stands for bits of one
-word that reach the synchronizer up to one edge apart, as the crossing constraints allow. The
-harness keeps a late bit of the word sent to the write side within one read clock period. The
+any bit at an earlier value when a free word chooses it, which stands for bits of one word that
+reach the synchronizer up to one edge apart, as the crossing constraints allow. The script cuts the
+model's copy of that earlier word, and the harness sets it to the word before the latest read edge
+for the synchronizer to the write side and to the word at the previous read edge for the one to the
+read side, so a late bit takes its real earlier value also after a stopped clock or a reset. The
 script cuts the settling flags of both sides free (``cutpoint``), and the harness lets the read
 side's flag rise only after four write edges since the read reset ended and the write side's only
 after three write edges since the write reset ended. The FIFO instance is then the same for both
 builds, whose FIFOs differ only in their settling counts, and the checker assertion
 ``a_rd_settle_writes`` shows in every simulation that the read side's real count gives its four
-write edges. The harness also lets the read side's flag rise after four read edges when no write
-edge since the read reset has found the write reset released and the write side is idle or was in
-reset at its last edge. This is the stopped sample clock of the specification, on an idle FIFO or
-with its write side held in reset, also when the clock rises in that reset before it stops. The
+write edges. The harness also lets the read side's flag rise after four read edges while the write
+side is in reset at its last edge, or when it was in reset at its last edge or idle as the read
+reset ended, whatever write edges follow. These are the stopped and restarted sample clocks of the
+specification, on an idle FIFO or with the write side held in reset, and they take in more than the
+checker lets through. The
 proof depends on the minimum clock ratio. With the
 flags cut and one read edge allowed in a write period, a BMC run of the same harness failed
 ``a_read_behind`` at step 20, and with free clocks ``a_watch_not_old`` failed at step 13. The harness follows one write, marked
@@ -1505,34 +1520,40 @@ hole, because ``afifo_reset_skew`` passed on the RTL without the extra busy cycl
 makes each acknowledgment answer the request it is taken for, which the architecture asks of the
 handshake.
 
-A sample clock may stop while its FIFO is idle or its write side is held in reset, and a core reset
-can come during the stop. The read side then settles after its read edges alone. An idle write side
-whose clock has stopped shows the read side one state that no old echo can change. A write side that
-has sampled its reset at every edge since the read reset has cleared its synchronizer to the write
-side, so it echoes no request from before that reset, and its own request keeps the read side busy
-until it leaves reset and completes its handshake. ``a_rd_settle_writes`` therefore checks its four
-write edges except when no write edge since the read reset has found ``wr_rst_n`` high and the write
-side is idle or was in reset at its last edge. ``c_rd_settle_writes`` counts the settlings checked,
-and ``c_rd_settle_stopped`` and ``c_rd_settle_reset_edges`` count those let through, the second only
-those after one or more write edges since the reset, all in reset.
+A sample clock may stop while its FIFO is idle or its write side is held in reset, a core reset can
+come during the stop, and the clock may run again at any time. A write side in reset at its last edge
+has cleared its synchronizer to the write side, so it echoes no request from before the read reset,
+and its own request keeps the read side busy until it leaves reset and completes its handshake. A
+write side that was idle or in reset as the read reset ended, with its clock stopped, has no old echo
+on its way, and the first acknowledgment that the read side can see answers its present request.
+``a_rd_settle_writes`` therefore checks its four write edges except while the write side is in
+reset at its last edge, or when the write clock was stopped as the read reset ended, with the write
+side idle or in reset. A stop is a write period longer than ``RD_EDGES_MAX`` read edges, so a core
+reset with the clock running is always checked. ``c_rd_settle_writes`` counts the settlings after
+four write edges, and ``c_rd_settle_stopped``, ``c_rd_settle_reset_edges`` and
+``c_rd_settle_restart`` the early ones with no write edge since the reset, after write edges with the
+write side in reset at the last one, and after a restart out of reset.
 
-The condition on the write side is needed. An earlier harness whose exception asked only for no
-write edge since the read reset failed ``a_level_bound`` at step 32. The write clock stopped in the
-write side's own handshake, the read side took the old echo as its answer, and after the restart the
-write side left its handshake on the hole that the core reset had cut into the acknowledgment, wrote
-a word and cleared its pointer under the read side when the acknowledgment came back. On the present
-harness the proof without that condition gives FIGURE-TBD, and with the read side's flag also let
-rise after one to three write edges that found ``wr_rst_n`` high it gives FIGURE-TBD.
+The condition on the write side is needed. On the present harness, a copy in which the read side may
+settle after four read edges whatever the write side does fails ``a_read_behind`` at step 27, and a
+copy in which it may settle while the write side is in reset or idle at its last edge, whatever
+write edges came since the read reset, fails ``a_read_behind`` at step 33 (PDR, in
+6 and 12 s). An idle write side is therefore taken as it stands when the read reset ends, not at its
+last edge. An earlier harness whose exception asked only for no write edge since the read reset
+failed ``a_level_bound`` at step 32.
 
-In the simulator, ``afifo_stopped_clock`` passed its own checks but failed ``a_rd_settle_writes``
-12,773 to 13,016 times in each of its four runs with an assertion that counted write edges in every
-case. With the earlier exception, which let the read side settle early only when the write clock had
-not risen since the read reset, ``afifo_reset_held_stop`` gave FIGURE-TBD and ``top_ant1_unused``
-FIGURE-TBD. With the present exception these three tests give FIGURE-TBD. In a copy of the FIFO
-whose read side settles after 2 * ``RD_EDGES_MAX`` read edges, ``afifo_reset_skew`` failed
-``a_rd_settle_writes`` 138 times in survey on ``amber`` with the earlier exception, and gives
-FIGURE-TBD with the present one. The counts of the three cover points are FIGURE-TBD in each
-Verilator run of ``afifo_reset_skew``, ``afifo_stopped_clock`` and ``afifo_reset_held_stop``.
+Before the present exception, ``afifo_reset_held_stop`` failed ``a_rd_settle_writes`` in each of its
+73 rounds and ``afifo_restart_settling`` in each of its 66, in all eight runs of each, while the
+tests' own checks passed, and ``top_ant1_unused`` failed it in its first start under Verilator. With
+the present exception all three pass in every build and simulator that they run in. In copies of the
+FIFO whose read side settles after 2 * ``RD_EDGES_MAX`` or ``RD_EDGES_MAX`` read edges,
+``afifo_reset_skew`` fails ``a_rd_settle_writes`` 124 to 132 times in each of its eight runs (131 to
+143 with the earlier exception), and ``afifo_stopped_clock`` and ``afifo_restart_settling`` fail it
+once in each run, at the start-up settling. ``afifo_reset_held_stop`` cannot catch these copies,
+because all of its settlings fall inside the exception. A copy whose write reset does not clear the
+synchronizer to the write side passes every test and the flush proof, so the exception for a write
+side in reset rests on the write side's own request, which keeps the read side busy, and no check
+shows that a write reset clears that synchronizer.
 
 The acquisition control proof drives ``kg_acq_ctrl`` and ``kg_acq_snapshot`` together, with jobs,
 samples, hints, the array's handshakes and the engine's enable free, so the freeze and the capture
@@ -1637,14 +1658,14 @@ guarantees in simulation:
      - Both resets are released together once, and the read side never flushes
      - ``fe_reset_domains`` only
    * - ``kg_async_fifo`` (``_flush``)
-     - Both resets are held until each side has seen a clock edge. Every write clock period after
-       the first holds at least two read clock edges. The read side settles after four write edges
-       since its reset, or earlier when no write edge since its reset has found the write reset
-       released and the write side is idle or was in reset at its last edge
+     - Both resets are held until each side has seen a clock edge. Every write clock period that
+       starts after the first read edge holds at least two read clock edges. The read side settles
+       after four write edges since its reset, or earlier while the write side is in reset at its
+       last edge, or when it was in reset at its last edge or idle as the read reset ended
      - ``a_clock_ratio`` for the clock relation at the front end's counts, which are within the
-       proof's, in every write period that starts while the write side is busy, and
-       ``a_rd_settle_writes`` for the settling. The power-up rule is the integrator's and is not
-       checked
+       proof's, in every write period in which the write side is busy out of reset, and
+       ``a_rd_settle_writes`` for the settling, whose exceptions lie within the proof's. The
+       power-up rule is the integrator's and is not checked
    * - ``kg_acq_ctrl``
      - A sample comes at most every other cycle. The array finishes only passes it has taken and
        holds at most three passes of a bank
@@ -3309,9 +3330,10 @@ The cover points of the plan are placed in these checkers:
        ``g_second.c_antenna_1_reset_alone``
    * - A one-cycle core reset
      - ``kg_sample_front_chk``: ``c_core_reset_one_cycle``
-   * - A sample FIFO's read side settling early after write edges since its reset, all in reset
-     - ``kg_async_fifo_chk``: ``c_rd_settle_reset_edges`` (FIGURE-TBD hits in the Verilator runs of
-       ``afifo_reset_held_stop``)
+   * - A sample FIFO's read side settling early after write edges in reset, and after a restart
+     - ``kg_async_fifo_chk``: ``c_rd_settle_reset_edges`` (73 hits in each Verilator run of
+       ``afifo_reset_held_stop``), ``c_rd_settle_restart`` (hit in each Verilator run of
+       ``afifo_restart_settling``)
    * - FIFO overflow and underrun
      - ``kg_sample_front_chk``: ``c_antenna_0_overflow``, ``g_second.c_antenna_1_overflow``,
        ``kg_frontend_chk``: ``g_pairing.c_underrun``

@@ -200,14 +200,21 @@ periods, and the fourth edge keeps the time valid for any ``RD_EDGES_MIN`` of
 and ``RD_EDGES_MAX`` times in every ``wr_clk`` period of a handshake. The
 sample clocks are frequency-locked to the core clock, so this holds, and
 ``kg_async_fifo_chk`` asserts it (``a_clock_ratio``) in every write period
-that starts while the write side is busy. It also asserts that the read side
-settles only after four ``wr_clk`` edges since its reset
-(``a_rd_settle_writes``), except when no ``wr_clk`` edge since that reset has
-found ``wr_rst_n`` high and the write side is idle or was in reset at its last
-edge, because such a write side has no echo of an earlier request on its way.
+in which the write side is busy and whose two edges find ``wr_rst_n`` high. It
+also asserts that the read side settles only after four ``wr_clk`` edges since
+its reset (``a_rd_settle_writes``), with two exceptions. The read side may
+settle earlier while the write side was in reset at its last ``wr_clk`` edge,
+because that side has cleared its synchronizer and its own request keeps the
+read side busy. It may also settle earlier when ``wr_clk`` was stopped as the
+read reset ended, with the write side idle or in reset, because no old echo is
+then on its way, however soon the clock restarts. A stop is a ``wr_clk``
+period longer than ``RD_EDGES_MAX`` read clock edges.
 A sample clock may stop while its FIFO is idle or its write side is held in
 reset. The survey build may leave antenna 1 unused with ``ant1_rst_n`` held
-low, and its clock may then stop at any point of that reset. A core reset
+low, and its clock may then stop at any point of that reset. Note that
+antenna 1's FIFO is also flushed while antenna 0's core side is in a
+handshake, so hold ``ant1_rst_n`` low whenever antenna 1's clock may stop
+without notice. A core reset
 during the stop keeps the core side busy until the clock runs again, and the
 restart bounds below then count from the first ``wr_clk`` edge after the
 restart.
