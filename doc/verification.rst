@@ -920,8 +920,21 @@ Measured time
 is about its processor time divided by the number of cores. Every build and run prints its wall and
 processor seconds, and ``make test`` adds them up.
 
-The last run of ``.ci/run`` on a clean clone with an empty ``HOME`` was made on commit 72c664b, the
-final design RTL, with four jobs on the 8-core machine, which a layout run shared for its first
+The last run of ``.ci/run`` on a clean clone with an empty ``HOME`` was made on commit ebffacf, whose
+design RTL is that of commit 72c664b, with four jobs on the 8-core machine, which two other Verilator
+builds of the survey testbench and their runs shared at its start. It passed in 3,054 s
+of wall time and took about 215 minutes of processor time, which is over the 180-minute target. Its
+steps took: lint 15 s, ``make test`` 2,576 s wall and 12,074 processor seconds for 795 runs (no
+known failure), of which 4,609 processor seconds went to building the testbenches and 7,372 to the
+runs, coverage 2 s over 275 Verilator runs (lines 98.1 %, branches 97.8 %, 81 of 81 cover points),
+elab 1 s, mutants 50 s wall and 357 processor seconds for 56 rows (49 killed, 7 listed in
+``open.tsv``), and formal 405 s wall and 429 processor seconds for 27 proofs, of which
+``kg_async_fifo_flush`` took 141 s. The 19 runs it adds to the run before account for about 6
+processor minutes. The rest of the difference was not traced to a step and was not measured again
+on an unloaded machine, so whether a 2-core machine stays within 120 minutes is not known.
+
+The run before, on commit 72c664b, the
+final design RTL, was made with four jobs on the 8-core machine, which a layout run shared for its first
 19 minutes. It passed in 2,409 s of wall time and took about 160 minutes of processor time (154.0
 minutes user and 5.8 system). Its steps took: lint 12 s, ``make test`` 1,930 s wall and 8,864
 processor seconds for 776 runs (no known failure), coverage 2 s over 266 Verilator runs (lines
@@ -929,7 +942,7 @@ processor seconds for 776 runs (no known failure), coverage 2 s over 266 Verilat
 seconds for 56 rows (49 killed, 7 listed in ``open.tsv``), and formal 411 s wall and 431 processor
 seconds for 27 proofs, of which ``kg_async_fifo_flush`` took 190 s.
 
-The run before, on commit 663ce6f, the tree with the notch filters, was made with eight jobs on the 8-core machine, which a
+The run before that, on commit 663ce6f, the tree with the notch filters, was made with eight jobs on the 8-core machine, which a
 layout run and three long simulations shared (load 12 to 18). It passed in 3,074 s of wall time and
 took about 149 minutes of processor time (144.4 minutes user and 4.6 system). Its steps took: lint
 14 s, ``make test`` 2,651 s wall and 8,310 processor seconds for 703 runs (no known failure), coverage
@@ -3368,7 +3381,7 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 These figures come from ``make coverage`` in the last run of ``.ci/run`` (see "Measured time"), over all
-266 Verilator runs of ``make test``, none left out. All 79 cover points of the plan were hit.
+275 Verilator runs of ``make test``, none left out. All 81 cover points of the plan were hit.
 
 .. list-table::
    :header-rows: 1

@@ -214,10 +214,9 @@ reset. The survey build may leave antenna 1 unused with ``ant1_rst_n`` held
 low, and its clock may then stop at any point of that reset. Note that
 antenna 1's FIFO is also flushed while antenna 0's core side is in a
 handshake, so hold ``ant1_rst_n`` low whenever antenna 1's clock may stop
-without notice. A core reset
-during the stop keeps the core side busy until the clock runs again, and the
-restart bounds below then count from the first ``wr_clk`` edge after the
-restart.
+without notice. A core reset during the stop keeps the core side busy until
+the clock runs again, and the restart bounds below then count from the first
+``wr_clk`` edge after the restart.
 
 A side clears its pointer one clock edge after its request or flush flag
 rises, so the first cycle of a reset leaves the pointer as it was, and a

@@ -52,7 +52,9 @@ Front-end model
 ---------------
 
 ``kg_antenna_source`` makes each antenna's sample clock and quantized samples, and keeps the last 2^20 samples with
-their index so a test can compare what the design delivered with what was sent.
+their index so a test can compare what the design delivered with what was sent. A test can stop a clock after a
+given number of rising edges (``stop_after``) and start it again (``restart``). The stopped edges keep their place on
+the grid, so a restarted clock is still frequency-locked.
 
 The core clock runs at a period of 3,056 ps in the testbench. Each antenna clock has exactly 8 (survey) or 20 (lite)
 core periods, with a random phase drawn from the seed and a random jitter of up to 150 ps on every rising edge that
@@ -149,6 +151,10 @@ Test                  What it checks
 ``top_reset``         antenna 0, antenna 1 and core resets (one cycle and 40 cycles, with bursts in flight) in
                       mid-traffic, an access right after each, no stale sample, realignment counts and events
 ``top_random_init``   the same checks started from a random initial state
+``top_ant1_unused``   (survey) antenna 1 held in reset with its clock stopped after one to three rises that follow
+                      the core reset's release, in three starts: antenna 0's time rate and samples, antenna 1
+                      unpaired with zero codes only, no count or interrupt of an error, and a core reset in
+                      mid-run with an access in the first cycle after it
 ``top_lock``          (long) pull-in to ``TRACK_LOCKED``, soft-symbol signs against the generator's symbols once
                       polarity is taken from the pilot prompt and the true secondary chip
 ``top_sustained``     (long) every channel for 30 ms, all dumping within a few samples of each other, with search
