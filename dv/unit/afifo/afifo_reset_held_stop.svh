@@ -18,14 +18,11 @@ if (1) begin : afifo_reset_held_stop
   localparam int MODE_WRITE_FIRST = 2;
   localparam int MODE_READ_FIRST = 3;
 
-  longint write_edges;
   longint stops;
   bit     watching;
   longint idle_edges;
   int     plan         [$];
   int     edges_taken  [1:EDGES_MAX][2];
-
-  always @(posedge wr_clk) write_edges++;
 
   function automatic string mode_name(input int mode);
     case (mode)
@@ -58,29 +55,6 @@ if (1) begin : afifo_reset_held_stop
     pick = plan.pop_front();
     count = 1 + pick % EDGES_MAX;
     release_stopped = pick >= EDGES_MAX;
-  endtask
-
-  // Stop the write clock after its next edge
-  task automatic stop_write_clock();
-    @(posedge wr_clk);
-    write_stopped = 1'b1;
-    #1;
-  endtask
-
-  // Restart the write clock at a random point of a core cycle
-  task automatic restart_write_clock();
-    @(posedge rd_clk);
-    #(rng.uniform() * CORE_PERIOD);
-    write_stopped = 1'b0;
-    @(posedge wr_clk);
-  endtask
-
-  // Check that samples flow again after a restart
-  task automatic expect_restart(input string what);
-    longint start_count;
-    start_count = delivered;
-    settle(3 * RESTART_BOUND);
-    check(delivered > start_count, $sformatf("no sample delivered after %s", what));
   endtask
 
   // Start both clocks with both resets held, as at power-up

@@ -15,7 +15,6 @@ if (1) begin : afifo_restart_settling
   // Release the write reset while the clock is stopped
   localparam int RELEASE_STOPPED = 0;
 
-  longint write_edges;
   longint read_edges;
   bit     busy_watch;
   longint busy_misses;
@@ -24,7 +23,6 @@ if (1) begin : afifo_restart_settling
   longint stops_before_reset;
   int     edges_taken[2][1:3];
 
-  always @(posedge wr_clk) write_edges++;
   always @(posedge rd_clk) read_edges++;
 
   // Count read edges that find the read side out of its handshake while it must wait

@@ -9,25 +9,7 @@ if (1) begin : afifo_stopped_clock
   localparam int MODE_IDLE = 0;
   localparam int MODE_WRITE_RESET = 1;
 
-  longint write_edges;
   longint stops;
-
-  always @(posedge wr_clk) write_edges++;
-
-  // Stop the write clock after its next edge
-  task automatic stop_write_clock();
-    @(posedge wr_clk);
-    write_stopped = 1'b1;
-    #1;
-  endtask
-
-  // Restart the write clock at a random point of a core cycle
-  task automatic restart_write_clock();
-    @(posedge rd_clk);
-    #(rng.uniform() * CORE_PERIOD);
-    write_stopped = 1'b0;
-    @(posedge wr_clk);
-  endtask
 
   // Reset the read side with the write clock stopped, on an idle FIFO or inside a write reset
   // A write reset is released while the clock is stopped in half the rounds, and after the
@@ -67,14 +49,6 @@ if (1) begin : afifo_stopped_clock
       wr_rst_n <= 1'b1;
     end
     stops++;
-  endtask
-
-  // Check that samples flow again after a restart
-  task automatic expect_restart(input string what);
-    longint start_count;
-    start_count = delivered;
-    settle(3 * RESTART_BOUND);
-    check(delivered > start_count, $sformatf("no sample delivered after %s", what));
   endtask
 
   initial begin

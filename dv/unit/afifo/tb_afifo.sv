@@ -377,6 +377,34 @@ module tb_afifo;
     #1;
   endtask
 
+  // Count write clock edges for the stopped-clock tests
+  longint write_edges;
+
+  always @(posedge wr_clk) write_edges++;
+
+  // Stop the write clock after its next edge
+  task automatic stop_write_clock();
+    @(posedge wr_clk);
+    write_stopped = 1'b1;
+    #1;
+  endtask
+
+  // Restart the write clock at a random point of a core cycle
+  task automatic restart_write_clock();
+    @(posedge rd_clk);
+    #(rng.uniform() * CORE_PERIOD);
+    write_stopped = 1'b0;
+    @(posedge wr_clk);
+  endtask
+
+  // Check that samples flow again after a restart
+  task automatic expect_restart(input string what);
+    longint start_count;
+    start_count = delivered;
+    settle(3 * RESTART_BOUND);
+    check(delivered > start_count, $sformatf("no sample delivered after %s", what));
+  endtask
+
   `include "afifo_restart_settling.svh"
   `include "afifo_reset_skew.svh"
   `include "afifo_stopped_clock.svh"
@@ -385,9 +413,7 @@ module tb_afifo;
   // Stop when +test names no test of this testbench
   initial begin
     case (kg_tb_test_pkg::test_name())
-      "afifo_reset_skew", "afifo_stopped_clock", "afifo_reset_held_stop":
-      ;
-      "afifo_restart_settling":
+      "afifo_reset_skew", "afifo_stopped_clock", "afifo_reset_held_stop", "afifo_restart_settling":
       ;
       default: $fatal(1, "tb_afifo: no test %s here, run with +test=NAME", kg_tb_test_pkg::test_name());
     endcase
