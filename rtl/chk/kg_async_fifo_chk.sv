@@ -168,14 +168,17 @@ module kg_async_fifo_chk #(
   // so a clock that stops with the write side idle or in reset is not checked across the stop.
   int unsigned rd_edges;
   int unsigned wr_edge_mark;
+  int unsigned rd_edges_in_period;
 
   always_ff @(posedge rd_clk) rd_edges <= rd_edges + 1;
+
+  assign rd_edges_in_period = rd_edges - wr_edge_mark;
 
   always_ff @(posedge wr_clk) begin
     if (wr_rst_n && !wr_reset_edge && wr_busy) begin
       a_clock_ratio :
-      assert (rd_edges - wr_edge_mark >= RD_EDGES_MIN && rd_edges - wr_edge_mark <= RD_EDGES_MAX)
-      else $error("%0d read clock edges in one write clock period", rd_edges - wr_edge_mark);
+      assert (rd_edges_in_period >= RD_EDGES_MIN && rd_edges_in_period <= RD_EDGES_MAX)
+      else $error("%0d read clock edges in one write clock period", rd_edges_in_period);
     end
     wr_edge_mark <= rd_edges;
   end
@@ -191,6 +194,7 @@ module kg_async_fifo_chk #(
 
   int unsigned wr_ticks;
   int unsigned rd_reset_ticks;
+  int unsigned wr_ticks_since_reset;
   logic        rd_reset_quiet;
   logic        rd_reset_stopped;
   logic        rd_early_settle_allowed;
@@ -204,36 +208,37 @@ module kg_async_fifo_chk #(
       rd_reset_ticks   <= wr_ticks;
       rd_reset_quiet   <= wr_reset_edge || !wr_busy;
       rd_reset_stopped <= 1'b0;
-    end else if (wr_ticks == rd_reset_ticks && rd_edges - wr_edge_mark >= RD_EDGES_MAX) begin
+    end else if (wr_ticks_since_reset == 0 && rd_edges_in_period >= RD_EDGES_MAX) begin
       rd_reset_stopped <= 1'b1;
     end
   end
 
+  assign wr_ticks_since_reset = wr_ticks - rd_reset_ticks;
   assign rd_early_settle_allowed = wr_reset_edge || (rd_reset_quiet && rd_reset_stopped);
 
   a_rd_settle_writes :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
-      $rose(rd_settled) && !rd_early_settle_allowed |-> wr_ticks - rd_reset_ticks >= RD_SETTLE_WRITES)
-  else $error("read side settled %0d write clock edges after its reset", wr_ticks - rd_reset_ticks);
+      $rose(rd_settled) && !rd_early_settle_allowed |-> wr_ticks_since_reset >= RD_SETTLE_WRITES)
+  else $error("read side settled %0d write clock edges after its reset", wr_ticks_since_reset);
 
   // Count settlings after four write edges, and early ones with none, in reset and after a restart
   c_rd_settle_writes :
   cover property (@(posedge rd_clk) disable iff (!rd_rst_n)
-      $rose(rd_settled) && wr_ticks - rd_reset_ticks >= RD_SETTLE_WRITES);
+      $rose(rd_settled) && wr_ticks_since_reset >= RD_SETTLE_WRITES);
 
   c_rd_settle_stopped :
   cover property (@(posedge rd_clk) disable iff (!rd_rst_n)
-      $rose(rd_settled) && rd_early_settle_allowed && wr_ticks == rd_reset_ticks);
+      $rose(rd_settled) && rd_early_settle_allowed && wr_ticks_since_reset == 0);
 
   c_rd_settle_reset_edges :
   cover property (@(posedge rd_clk) disable iff (!rd_rst_n)
-      $rose(rd_settled) && wr_reset_edge && wr_ticks != rd_reset_ticks &&
-      wr_ticks - rd_reset_ticks < RD_SETTLE_WRITES);
+      $rose(rd_settled) && wr_reset_edge && wr_ticks_since_reset != 0 &&
+      wr_ticks_since_reset < RD_SETTLE_WRITES);
 
   c_rd_settle_restart :
   cover property (@(posedge rd_clk) disable iff (!rd_rst_n)
-      $rose(rd_settled) && !wr_reset_edge && rd_early_settle_allowed && wr_ticks != rd_reset_ticks &&
-      wr_ticks - rd_reset_ticks < RD_SETTLE_WRITES);
+      $rose(rd_settled) && !wr_reset_edge && rd_early_settle_allowed && wr_ticks_since_reset != 0 &&
+      wr_ticks_since_reset < RD_SETTLE_WRITES);
 
   c_flush_done :
   cover property (@(posedge rd_clk) disable iff (!rd_rst_n) $fell(rd_busy));
